@@ -1,0 +1,18 @@
+Metope-DFE
+==========
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   registers
+   spec/transmit
+   spec/coefficients
+   spec/common
+   spec/cfg
+   spec/capture
+   spec/adaptation
+   verification
+   test_plan
+   design_review
+   known_issues

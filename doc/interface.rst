@@ -1,0 +1,188 @@
+Interface
+=========
+
+Metope-DFE is a four-chain transmit digital front end on one clock, ``clk`` at 368.64 MHz.
+Software drives it over APB4. Carrier samples enter on AXI4-Stream ports, DAC samples leave
+on one parallel port per chain, and the block moves capture data and tables to and from host
+memory as an AXI4 manager. This page gives everything seen at the ports. The arithmetic of
+the transmit path is in :doc:`spec/transmit`, and the register map is in :doc:`registers`.
+
+The top level is ``mtp_dfe`` with parameter ``NumChains`` (4 in the shipped build, 1 in the
+reduced build). Port widths below are for ``NumChains`` = 4.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - port
+     - dir
+     - width
+     - function
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 368.64 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, released synchronously inside the block
+   * - ``car_tdata``
+     - in
+     - 8 x 32
+     - carrier samples {Q, I}, 16-bit two's complement, port index chain * 2 + carrier
+   * - ``car_tvalid``
+     - in
+     - 8
+     - carrier sample valid
+   * - ``car_tready``
+     - out
+     - 8
+     - carrier ready, high on strobe clocks of active carriers only
+   * - ``dac_data``
+     - out
+     - 4 x 64
+     - DAC pair {Q1, I1, Q0, I0}, sample 0 is the earlier one
+   * - ``dac_valid``
+     - out
+     - 4
+     - high on every clock while the chain is enabled
+   * - ``fb_data``
+     - in
+     - 56
+     - feedback pair {Q1, I1, Q0, I0}, 14-bit two's complement
+   * - ``fb_valid``
+     - in
+     - 1
+     - low marks a dropped feedback pair
+   * - ``obs_sel``
+     - out
+     - 2
+     - chain index for the observation receiver's RF switch
+   * - ``paddr`` ... ``pslverr``
+     - in/out
+     - APB4
+     - register access, 16-bit byte address, 32-bit data, ``pstrb`` honoured, ``pprot``
+       ignored
+   * - ``m_axi_*``
+     - in/out
+     - AXI4
+     - manager, 40-bit address, 128-bit data, 4-bit ID, all five channels
+   * - ``pa_en``
+     - out
+     - 4
+     - PA enable per chain
+   * - ``pa_ramp``
+     - out
+     - 4 x 16
+     - PA ramp level per chain, unsigned Q2.14
+   * - ``pa_fault``
+     - in
+     - 4
+     - PA fault per chain, asynchronous, active high
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, the OR of enabled interrupt status bits
+
+Reset
+-----
+
+``rst_n`` resets the whole block, because there is one clock domain. It acts at once when it
+falls. Its release passes through a two-flop synchronizer, so if rising edge E0 is the first
+at which ``rst_n`` is sampled high, the clock cycle that begins at the next rising edge E1 is
+the first cycle out of reset. That cycle is strobe 0 of the carrier strobe.
+
+While the block is in reset, no port accepts or starts a transfer. Every ``car_tready`` is
+low, ``pready`` is low so an APB transfer waits, ``dac_valid`` and ``pa_en`` are low, the AXI
+manager drives no ``awvalid``, ``wvalid`` or ``arvalid``, and ``irq`` is low. An APB transfer
+that is waiting when the reset ends completes in the first cycle out of reset.
+
+After reset every chain and carrier is disabled, the predistorter is in bypass and the
+register values are those of :doc:`registers`. The LUT and pulse bank contents are unknown
+and every bank is marked invalid until it is imported.
+
+Carrier ports
+-------------
+
+The carrier ports follow AXI4-Stream with ``tdata``, ``tvalid`` and ``tready``. The block
+takes one sample per carrier every third clock, on the carrier strobe. An active carrier
+raises ``tready`` on each strobe and on no other clock. A source may hold ``tvalid`` high at
+all times, and a sample is transferred in a clock where both are high. If ``tvalid`` is low
+on a strobe of an active carrier, the block inserts a zero sample, counts an underflow and
+sets the carrier's underflow interrupt status, and the timing never slips. An inactive
+carrier keeps ``tready`` low.
+
+DAC ports
+---------
+
+Each chain drives one pair per clock. If a carrier sample is accepted in clock t, the DAC
+pairs that have it as their newest input appear in clocks t + 688, t + 689 and t + 690. The
+latency is the same for every chain, carrier and mode, and :doc:`spec/transmit` defines the
+samples exactly. A disabled chain drives zero with ``dac_valid`` low.
+
+Feedback and observation select
+-------------------------------
+
+The observation path is not built in the current release. ``fb_data`` and ``fb_valid`` are
+ignored and ``obs_sel`` is held at zero.
+
+APB4
+----
+
+The subordinate completes every transfer in its access phase with no wait states once the
+block is out of reset. ``pslverr`` is raised, and the transfer has no effect, for:
+
+* an address that is not mapped, including the registers of chains at or above
+  ``NumChains``;
+* a write to a read-only register;
+* a write to ``COMMIT`` while the pending configuration is still occupied;
+* a write to ``COMMIT`` whose snapshot selects an invalid pulse or LUT bank on an enabled
+  chain;
+* an import start that is refused because its bank is selected by the committed or the
+  pending configuration.
+
+Reads have no side effects. Write-only fields read as zero.
+
+AXI4 manager
+------------
+
+The AXI4 manager is not built in the current release. It drives no valid on any channel and
+holds every ready low, and the capture export and table import commands have no effect.
+
+PA control
+----------
+
+The PA protection is not built in the current release. ``pa_en`` is low, ``pa_ramp`` is
+zero and ``pa_fault`` is ignored.
+
+Where requests meet
+-------------------
+
+Several requests can meet on one register, bank or memory. The outcome is defined in each
+case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - requests
+     - outcome
+   * - a shadow write and a commit
+     - APB carries one transfer at a time, so they never share a cycle. The commit copies the
+       shadow as it stands when the commit write completes, and a later shadow write never
+       changes the pending or committed configuration.
+   * - a commit while an earlier commit is held
+     - the pending configuration is occupied, so the second commit gets ``pslverr`` and has
+       no effect.
+   * - a commit and a table import
+     - both are APB writes and never share a cycle. An import is accepted only if its bank is
+       selected by neither the committed nor the pending configuration, and the bank is
+       invalid from the cycle the import is accepted until its last write. A commit that
+       selects an invalid bank gets ``pslverr``. Whichever write comes first therefore wins,
+       and the other is refused.
+   * - an import and a bank still draining
+     - an import into a bank that only the previous configuration still uses is accepted,
+       and its writes wait until no sample in flight uses the bank.

@@ -1,0 +1,219 @@
+Transmit path
+=============
+
+Each chain turns two carrier streams at 122.88 Msps into a pair stream at 737.28 Msps.
+The path is a free-running pipeline with no backpressure. Every unit is a function of its
+input stream, so a model can compute the DAC samples from the accepted carrier samples and
+the configuration alone, with no knowledge of clock cycles beyond the strobe count. This
+section gives that function bit-exactly. The constant tables it refers to are in
+:doc:`coefficients`.
+
+Number formats
+--------------
+
+All samples are complex with 16-bit two's complement rails, written {Q, I} when packed, with
+I in the low half. Unless a step says otherwise, the following operators are used:
+
+``a >>> s``
+    arithmetic shift right, which rounds toward minus infinity.
+
+``round(v, s)``
+    ``(v + 2^(s-1)) >>> s``, round half up.
+
+``sat16(v)``
+    ``v`` clamped to [-32768, 32767].
+
+Products are exact. Every intermediate sum below fits the width the RTL gives it, so no
+step wraps.
+
+Sample indexing and the strobe
+------------------------------
+
+A modulo-3 phase counter starts at 0 in the first clock after reset and the carrier strobe
+is the clock with phase 0. Strobes are numbered k = 0, 1, 2 and so on from reset. The
+register file shows the count of the latest strobe (``STROBE_COUNT``).
+
+Carrier sample x[k] is the sample taken at strobe k. The DUC produces three composite
+samples per strobe, numbered n = 3k + p for p = 0, 1, 2, and composite sample n has x[k] as
+its newest input. The half-band filter produces pair P[n] = (z[2n], z[2n+1]) with composite
+sample n as its newest input, and sample z[2n] is the earlier one at the DAC port. The CFR
+and the stages after the half-band filter keep the index of the sample they process.
+
+Carrier ports
+-------------
+
+A carrier is active when its own enable and its chain's enable are both set in the
+configuration that applies at strobe k. An active carrier raises ``tready`` on every strobe
+and on no other clock. An inactive carrier keeps ``tready`` low.
+
+The value of x[k] is:
+
+* the ``tdata`` of the transfer at strobe k, if the carrier is active and ``tvalid`` is high;
+* zero, if the carrier is active and ``tvalid`` is low. This is an underflow. It raises the
+  carrier's underflow event and interrupt status;
+* zero, if the carrier is inactive.
+
+Configuration commit
+--------------------
+
+A commit takes effect at a strobe k0, whose count is recorded in ``COMMIT_STAMP``. The new
+configuration applies to x[k0] onward at the carrier ports, and to composite samples, pairs
+and DAC pairs with index n >= 3 * k0 everywhere downstream. Every sample is therefore
+processed under exactly one configuration from the DUC to the DAC. The strobe k0 is the
+first strobe after the commit write at which no earlier commit is still travelling through
+the pipeline. In the RTL a one-bit marker travels with composite sample 3 * k0, and each
+unit loads its slice of the configuration when the marker reaches it.
+
+Latency
+-------
+
+The latency is fixed and the same for every chain, carrier and mode. If x[k] is accepted at
+the strobe in clock t, pair P[3k + p] is at the DAC port in clock t + L + p, for p = 0, 1,
+2, where L = 688 clocks. The budget per unit is in the table below. A bypassed function or a
+disabled stage keeps its depth.
+
+=====================  ===========
+unit                   clocks
+=====================  ===========
+DUC                    16
+CFR, per stage         200 (three stages)
+CFR clipper            16
+half-band filter       16
+predistorter           32
+output stage           8
+total                  688
+=====================  ===========
+
+DUC
+---
+
+Each carrier is interpolated by three, mixed to its offset frequency and scaled. The two
+carriers of a chain are then added.
+
+Interpolation
+    The filter of class c (the carrier's ``bw_class``) has the 54 taps h_c[0..53] of
+    :doc:`coefficients`, in Q1.15 with a DC gain of three. For composite sample n = 3k + p,
+
+    ``v[n] = sum over j = 0..17 of ((h_c[3j + p] * x[k - j]) >>> 2)``
+
+    ``u[n] = sat16(round(v[n], 13))``
+
+    for each rail separately. The class is the one that applies to sample n. Samples x[k]
+    before reset are zero.
+
+NCO
+    A 32-bit phase accumulator per carrier gives phase phi[n] for composite sample n, with
+    ``phi[n + 1] = phi[n] + fcw`` modulo 2^32, where fcw is the carrier's ``nco_fcw``
+    applying to sample n + 1. The phase is zero at n = 0 after reset. It is also set to zero
+    at n = 3 * k0 by a commit that changes the carrier's ``nco_fcw`` or makes the carrier
+    active. Otherwise it continues across commits. A positive fcw shifts the carrier up in
+    frequency by fcw * 368.64 MHz / 2^32.
+
+    The cosine and sine of phi are built from quarter-wave tables S, C, KC and KS, indexed
+    by a = 0..255:
+
+    * ``pt = phi >> 14`` (18 bits), ``quadrant = pt[17:16]``, ``a = pt[15:8]``,
+      ``f = pt[7:0]``;
+    * ``s1 = min(32767, S[a] + round(f * KC[a], 15))``;
+    * ``c1 = C[a] - round(f * KS[a], 15)``;
+    * quadrant 0 gives (cos, sin) = (c1, s1), quadrant 1 gives (-s1, c1), quadrant 2 gives
+      (-c1, -s1) and quadrant 3 gives (s1, -c1).
+
+Mixer
+    ``w_I = sat16(round(u_I * cos - u_Q * sin, 15))``
+
+    ``w_Q = sat16(round(u_I * sin + u_Q * cos, 15))``
+
+Gain
+    The carrier gain G is unsigned Q2.14 (16384 is unity).
+
+    ``g = sat16(round(w * G, 14))`` for each rail.
+
+    A carrier that is inactive for sample n contributes g = 0 for that sample, whatever its
+    filter still holds.
+
+Sum
+    The composite sample is ``s = sat16(g_0 + g_1)`` for each rail. A sample where either
+    rail saturates raises the chain's ``sum_sat`` event once.
+
+CFR
+---
+
+The crest-factor reduction has three cascaded stages followed by a hard clipper. Each
+stage and the clipper have the fixed depths of the latency table, whether they are enabled
+or not. In the current release the peak qualifier, the pulse generators and the clipper
+arithmetic are not built, so the CFR passes composite sample n through unchanged with its
+full depth. The stage count, the thresholds, the windows and the clipper settings are held
+in the configuration and have no effect yet.
+
+Half-band interpolation
+-----------------------
+
+The half-band filter has the 19 taps g[0..18] of :doc:`coefficients`, in Q1.15 with a DC
+gain of two. The centre tap g[9] is 32768 and every other odd-indexed tap is zero. For
+composite input s[n],
+
+``z[2n] = sat16(round(sum over t = 0..9 of g[2t] * s[n - t], 15))``
+
+``z[2n + 1] = s[n - 4]``
+
+for each rail. A sample where either rail of z[2n] saturates raises the chain's ``hb_sat``
+event.
+
+Predistorter
+------------
+
+The actuator runs on the sample stream z[j], j = 2n + lane, at 737.28 Msps.
+
+Magnitude and LUT address
+    ``m[j] = floor(sqrt(z_I[j]^2 + z_Q[j]^2))``, exactly. With ``mc = min(m, 32767)``, the
+    LUT index is ``idx = mc >> 9`` (0..63) and the fraction is ``frac = mc & 511``.
+
+Branches
+    Branch b has a sample delay d_b and an envelope delay e_b. Branches 0 to 3 are memory
+    taps with d_b = e_b = b. Branches 4 to 7 are cross terms with d_b = ``cross_d[b - 4]``
+    and e_b = ``cross_e[b - 4]``, each 0..3.
+
+Interpolated gain
+    Each branch has a LUT of 64 complex entries L_b[0..63] with 16-bit rails in Q2.14. For
+    output sample j, with idx and frac taken from m[j - e_b],
+
+    ``G_b = L_b[idx] + round((L_b[idx1] - L_b[idx]) * frac, 9)``
+
+    for each rail, where ``idx1 = min(idx + 1, 63)``.
+
+Branch product
+    ``r_b = round(x_I * G_bI - x_Q * G_bQ, 10) + j * round(x_I * G_bQ + x_Q * G_bI, 10)``
+
+    where x = z[j - d_b].
+
+Output
+    ``y[j] = sat16(round(sum over enabled branches of r_b, 4))`` for each rail. A branch
+    whose bit in ``branch_en`` is clear contributes zero. Each output sample where either
+    rail saturates adds one to the chain's ``dpd_sat`` event.
+
+    With branch 0 alone enabled and every entry of L_0 equal to 16384 + 0j, y[j] = z[j]
+    exactly. This is the identity predistorter.
+
+Bypass
+    With ``bypass`` set, y[j] = z[j] at the same latency.
+
+Banks
+    Each branch has two LUT banks. Pair P[n] uses the bank that applies to n for all eight
+    branches and both samples, although the branch products reach back to samples of
+    earlier pairs. The LUT contents are unknown after reset until written.
+
+LUT write port
+    A write (``mtp_lut_wr_t``) names a bank, a branch, an entry and a complex value. The
+    predistorter accepts it only while the bank is not selected for the next pair and no
+    pair in its pipeline uses the bank, and holds ``ready`` low otherwise. A write therefore
+    never changes a bank while any sample is computed from it. Writes take effect in order.
+
+Output stage
+------------
+
+``y = sat16(round(x * G, 14))`` for each rail, where G is the chain's output gain in
+unsigned Q2.14. Each output sample where either rail saturates adds one to the chain's
+``out_sat`` event. A chain that is disabled for pair n drives zero data with ``dac_valid``
+low, and an enabled chain drives ``dac_valid`` high on every clock. The power detectors,
+the gain ramp and PA protection are not built in the current release.

@@ -1,0 +1,8 @@
+common/mtp_fifo.sv
+common/mtp_ram_sp.sv
+common/mtp_ram_1r1w.sv
+common/mtp_sync2.sv
+common/mtp_rst_sync.sv
+common/mtp_delay.sv
+common/mtp_mag.sv
+common/mtp_recip.sv

@@ -1,0 +1,25 @@
+#!/usr/bin/env python3
+"""Print the passed and failed test counts of a JUnit XML file; a missing file counts as one failure."""
+
+import sys
+import xml.etree.ElementTree as ElementTree
+
+try:
+    root = ElementTree.parse(sys.argv[1]).getroot()
+except (OSError, ElementTree.ParseError):
+    print(0, 1)
+    sys.exit(0)
+
+passed = failed = 0
+for case in root.iter("testcase"):
+    outcome = {child.tag for child in case}
+    if outcome & {"failure", "error"}:
+        failed += 1
+    elif "skipped" in outcome:
+        # An expected failure from the known-issues list is reported as skipped by pytest.
+        message = " ".join(child.get("message", "") for child in case if child.tag == "skipped")
+        if "known issue" not in message:
+            failed += 1
+    else:
+        passed += 1
+print(passed, failed)
