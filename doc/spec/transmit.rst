@@ -144,7 +144,8 @@ stage and the clipper have the fixed depths of the latency table, whether they a
 or not. In the current release the peak qualifier, the pulse generators and the clipper
 arithmetic are not built, so the CFR passes composite sample n through unchanged with its
 full depth. The stage count, the thresholds, the windows and the clipper settings are held
-in the configuration and have no effect yet.
+in the configuration and have no effect yet. Stage s (0, 1 or 2) is enabled when s is below
+``stages``, so ``stages`` = 0 turns every stage off.
 
 Half-band interpolation
 -----------------------
@@ -217,3 +218,12 @@ unsigned Q2.14. Each output sample where either rail saturates adds one to the c
 ``out_sat`` event. A chain that is disabled for pair n drives zero data with ``dac_valid``
 low, and an enabled chain drives ``dac_valid`` high on every clock. The power detectors,
 the gain ramp and PA protection are not built in the current release.
+
+DUC implementation notes
+------------------------
+
+Until composite sample 0 reaches its output, the DUC drives zero samples with the marker low.
+The units after it therefore see zeros before sample 0, in the same way as the interpolation
+treats x[k] before reset. A carrier's underflow event is a one-clock pulse in the clock after
+the strobe that misses ``tvalid``, and the ``sum_sat`` event is a one-clock pulse in the clock in
+which the saturated composite sample is on the DUC output.

@@ -29,6 +29,10 @@ package mtp_pkg;
   localparam int unsigned CapSamplesPerRegion = 8192;
   localparam int unsigned CapSlotW = 2;
   localparam int unsigned CapLenW = 2;
+  localparam int unsigned CapSlots = 4;
+  localparam int unsigned CapFifoDepth = 4;
+  localparam int unsigned CapLevelW = 3;
+  localparam int unsigned CapReadLatency = 3;
 
   // Arbiter requester indices
   localparam int unsigned ReqRef = 0;

@@ -1,0 +1,13 @@
+"""Unit tests of the CFR main path."""
+
+import simrun
+
+SOURCES = [
+    simrun.ROOT / "rtl" / "pkg" / "mtp_pkg.sv",
+    simrun.ROOT / "rtl" / "common" / "mtp_delay.sv",
+    simrun.ROOT / "rtl" / "common" / "mtp_ram_1r1w.sv",
+] + simrun.read_filelist("cfr/cfr.f")
+
+
+def test_cfr():
+    simrun.run("mtp_cfr", "tb_cfr", SOURCES, "cfr")

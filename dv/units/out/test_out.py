@@ -1,0 +1,12 @@
+"""Unit tests of the output stage."""
+
+import simrun
+
+SOURCES = (
+    [simrun.ROOT / "rtl" / "pkg" / "mtp_pkg.sv", simrun.ROOT / "rtl" / "common" / "mtp_delay.sv"]
+    + simrun.read_filelist("out/out.f")
+)
+
+
+def test_out():
+    simrun.run("mtp_out", "tb_out", SOURCES, "out")

@@ -1,0 +1,4 @@
+cfr/mtp_cfr_marker.sv
+cfr/mtp_cfr_stage.sv
+cfr/mtp_cfr_clip.sv
+cfr/mtp_cfr.sv

@@ -1,0 +1,1 @@
+out/mtp_out.sv
