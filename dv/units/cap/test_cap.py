@@ -8,7 +8,7 @@ import simrun
 
 HERE = Path(__file__).resolve().parent
 
-RTL = simrun.ROOT / "rtl"
+RTL = simrun.RTL
 SOURCES = [
     RTL / "pkg" / "mtp_pkg.sv",
     RTL / "common" / "mtp_fifo.sv",

@@ -3,9 +3,9 @@
 import simrun
 
 SOURCES = [
-    simrun.ROOT / "rtl" / "pkg" / "mtp_pkg.sv",
-    simrun.ROOT / "rtl" / "common" / "mtp_delay.sv",
-    simrun.ROOT / "rtl" / "common" / "mtp_ram_1r1w.sv",
+    simrun.RTL / "pkg" / "mtp_pkg.sv",
+    simrun.RTL / "common" / "mtp_delay.sv",
+    simrun.RTL / "common" / "mtp_ram_1r1w.sv",
 ] + simrun.read_filelist("cfr/cfr.f")
 
 

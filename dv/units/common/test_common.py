@@ -6,7 +6,7 @@ import simrun
 from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
-PKG = simrun.ROOT / "rtl" / "pkg" / "mtp_pkg.sv"
+PKG = simrun.RTL / "pkg" / "mtp_pkg.sv"
 COMMON = simrun.read_filelist("common/common.f")
 MACROS = simrun.read_filelist("common/macros/macros.f")
 

@@ -3,7 +3,7 @@
 import simrun
 
 SOURCES = (
-    [simrun.ROOT / "rtl" / "pkg" / "mtp_pkg.sv", simrun.ROOT / "rtl" / "common" / "mtp_delay.sv"]
+    [simrun.RTL / "pkg" / "mtp_pkg.sv", simrun.RTL / "common" / "mtp_delay.sv"]
     + simrun.read_filelist("out/out.f")
 )
 
