@@ -1,0 +1,174 @@
+// Half-band interpolation by two of the composite stream into sample pairs.
+// The even output z[2n] is the symmetric filter, built from five pre-adds of
+// mirrored samples and five multiplies per rail, and the odd output z[2n+1] is
+// s[n-4] taken from the same delay line. The input is padded so that a pair
+// leaves exactly LatHb clocks after its newest composite sample.
+module mtp_dpd_hb
+  import mtp_pkg::*;
+(
+    input  logic           clk,
+    // The assertion samples rst_n in disable iff, which Verilator reports as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic           rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  mtp_tx_sample_t composite,
+    output mtp_tx_pair_t   pair,
+    output logic           sat_event,
+    output logic           marker_pending
+);
+
+  localparam int unsigned Span = 10;
+  localparam int unsigned Pairs = Span / 2;
+  localparam int unsigned Rails = 2;
+  localparam int unsigned PassTap = 4;
+  localparam int unsigned PreW = SampleW + 1;
+  localparam int unsigned AccW = 32;
+  localparam int unsigned Shift = 15;
+  localparam logic signed [AccW-1:0] RoundBias = 1 << (Shift - 1);
+  localparam int unsigned ComputeDepth = 7;
+  localparam int unsigned PadDepth = LatHb - ComputeDepth;
+  localparam int unsigned WarmClocks = LatHb + Span;
+  localparam int unsigned WarmW = $clog2(WarmClocks + 1);
+
+  function automatic logic signed [SampleW-1:0] rail(mtp_iq_t sample, int unsigned r);
+    return (r == 0) ? sample.i : sample.q;
+  endfunction
+
+  // Input padding
+  mtp_iq_t padded;
+
+  mtp_delay #(
+      .data_t(mtp_iq_t),
+      .Depth (PadDepth),
+      .Reset (1'b0)
+  ) u_pad (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (composite.s),
+      .q    (padded)
+  );
+
+  // Delay line, history_q[k] = s[n-k]
+  mtp_iq_t history_q[Span];
+
+  always_ff @(posedge clk) begin
+    history_q[0] <= padded;
+    for (int unsigned k = 1; k < Span; k++) begin
+      history_q[k] <= history_q[k-1];
+    end
+  end
+
+  // Pass-through lane
+  mtp_iq_t odd_sample;
+
+  mtp_delay #(
+      .data_t(mtp_iq_t),
+      .Depth (ComputeDepth - 1),
+      .Reset (1'b0)
+  ) u_odd (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (history_q[PassTap]),
+      .q    (odd_sample)
+  );
+
+  // Filtered lane
+  logic signed [SampleW-1:0] even_rail[Rails];
+  logic [Rails-1:0] even_sat;
+
+  for (genvar r = 0; r < Rails; r++) begin : g_rail
+    logic signed [PreW-1:0] pre_q[Pairs];
+    logic signed [AccW-1:0] product_q[Pairs];
+    logic signed [AccW-1:0] sum01_q;
+    logic signed [AccW-1:0] sum23_q;
+    logic signed [AccW-1:0] sum4_q;
+    logic signed [AccW-1:0] sum0123_q;
+    logic signed [AccW-1:0] sum4_d_q;
+    logic signed [AccW-1:0] total_q;
+    logic signed [SampleW-1:0] out_q;
+    logic sat_q;
+
+    // Mirrored pre-adds
+    always_ff @(posedge clk) begin
+      for (int unsigned t = 0; t < Pairs; t++) begin
+        pre_q[t] <= PreW'(rail(history_q[t], r)) + PreW'(rail(history_q[Span-1-t], r));
+      end
+    end
+
+    // Taps g[2t]
+    always_ff @(posedge clk) begin
+      for (int unsigned t = 0; t < Pairs; t++) begin
+        product_q[t] <= pre_q[t] * SampleW'(mtp_coef_pkg::HbCoef[2*t]);
+      end
+    end
+
+    // Adder tree with the rounding bias
+    always_ff @(posedge clk) begin
+      sum01_q <= product_q[0] + product_q[1];
+      sum23_q <= product_q[2] + product_q[3];
+      sum4_q <= product_q[4] + RoundBias;
+      sum0123_q <= sum01_q + sum23_q;
+      sum4_d_q <= sum4_q;
+      total_q <= sum0123_q + sum4_d_q;
+    end
+
+    // Saturate to 16 bits
+    always_ff @(posedge clk) begin
+      if (total_q[AccW-1] != total_q[AccW-2]) begin
+        out_q <= total_q[AccW-1] ? 16'sh8000 : 16'sh7fff;
+        sat_q <= 1'b1;
+      end else begin
+        out_q <= $signed(total_q[Shift+SampleW-1:Shift]);
+        sat_q <= 1'b0;
+      end
+    end
+
+    assign even_rail[r] = out_q;
+    assign even_sat[r]  = sat_q;
+  end
+
+  // Marker
+  logic [LatHb-1:0] marker_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_q <= '0;
+    end else begin
+      marker_q <= {marker_q[LatHb-2:0], composite.marker};
+    end
+  end
+
+  assign marker_pending = composite.marker || (|marker_q);
+
+  // Saturation is not reported until the delay line holds samples taken after reset.
+  logic [WarmW-1:0] warm_count_q;
+  logic warm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_count_q <= '0;
+    end else if (!warm) begin
+      warm_count_q <= warm_count_q + 1'b1;
+    end
+  end
+
+  assign warm = warm_count_q == WarmW'(WarmClocks);
+
+  // Output
+  assign pair.marker = marker_q[LatHb-1];
+  assign pair.p.s0.i = even_rail[0];
+  assign pair.p.s0.q = even_rail[1];
+  assign pair.p.s1 = odd_sample;
+  assign sat_event = warm && (|even_sat);
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (LatHb > ComputeDepth)
+    else $error("mtp_dpd_hb: LatHb too small for the filter pipeline");
+  end
+
+  a_marker_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) composite.marker |-> ##LatHb pair.marker);
+`endif
+
+endmodule
