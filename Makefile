@@ -13,16 +13,19 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	verilator --lint-only -Wall rtl/lint.vlt -F rtl/$*.f --top-module mtp_dfe
-	slang -F rtl/$*.f --top mtp_dfe -Weverything -Wno-unused-but-set-net --quiet
+	slang -F rtl/$*.f --top mtp_dfe -Wextra -Werror --quiet
 
 test:
 	MTP_BUILD=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -n $(JOBS) -q dv
 
 elab: $(addprefix elab-,$(BUILDS))
 
+MACRO_LIBS = $(foreach macro,fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+
 elab-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the macro views cannot be read"; exit 1; }
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -DSYNTHESIS -F rtl/$*.f --top mtp_dfe; tcl syn/elab.tcl"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "$(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) read_slang -DSYNTHESIS -F rtl/$*.f --top mtp_dfe; tcl syn/elab.tcl"
 
 tables:
 	$(PYTHON) scripts/gen_tables.py
