@@ -1,3 +1,37 @@
 pkg/mtp_pkg.sv
 pkg/mtp_coef_pkg.sv
+cfg/mtp_cfg_reg_pkg.sv
+dpd/mtp_dpd_pkg.sv
+common/mtp_fifo.sv
+common/mtp_ram_sp.sv
+common/mtp_ram_1r1w.sv
+common/mtp_sync2.sv
+common/mtp_rst_sync.sv
+common/mtp_delay.sv
+common/mtp_mag.sv
+common/mtp_recip.sv
+cfg/mtp_cfg_commit.sv
+cfg/mtp_cfg_events.sv
+cfg/mtp_cfg.sv
+duc/mtp_duc_fir.sv
+duc/mtp_duc_nco.sv
+duc/mtp_duc_carrier.sv
+duc/mtp_duc.sv
+cfr/mtp_cfr_marker.sv
+cfr/mtp_cfr_stage.sv
+cfr/mtp_cfr_clip.sv
+cfr/mtp_cfr.sv
+dpd/mtp_dpd_hb.sv
+dpd/mtp_dpd_branch.sv
+dpd/mtp_dpd.sv
+out/mtp_out.sv
+obs/mtp_obs_dc.sv
+obs/mtp_obs_screen.sv
+obs/mtp_obs_power.sv
+obs/mtp_obs_ratio.sv
+obs/mtp_obs.sv
+cap/mtp_cap_arb.sv
+cap/mtp_cap_slots.sv
+cap/mtp_cap.sv
+top/mtp_chain.sv
 top/mtp_dfe.sv

@@ -84,14 +84,247 @@ module mtp_dfe
   output logic                                           irq
 );
 
+  // Per-chain events
+  typedef struct packed {
+    logic [CarriersPerChain-1:0] underflow;
+    logic                        sum_sat;
+    logic [CfrStages-1:0]        cfr_miss;
+    logic                        clip;
+    logic                        hb_sat;
+    logic [1:0]                  dpd_sat;
+    logic [1:0]                  out_sat;
+  } chain_events_t;
+
+  chain_events_t [NumChains-1:0] chain_events;
+
+  // LUT writes toward the chains
+  logic [NumChains-1:0] lut_wr_valid;
+  logic [NumChains-1:0] lut_wr_ready;
+  mtp_lut_wr_t          lut_wr;
+
+  // Reset release
+  logic rst_sync_n;
+
+  mtp_rst_sync u_rst_sync (
+    .clk      (clk),
+    .rst_n_in (rst_n),
+    .rst_n_out(rst_sync_n)
+  );
+
+  // Register file and commit
+  mtp_cfg_t        cfg;
+  logic            strobe;
+  logic            marker;
+  mtp_event_t      events;
+  mtp_cmd_t        cmd;
+  mtp_cmd_status_t cmd_status;
+  mtp_bank_use_t   bank_use;
+
+  mtp_cfg #(
+    .NumChains(NumChains)
+  ) u_cfg (
+    .clk       (clk),
+    .rst_n     (rst_sync_n),
+    .paddr     (paddr),
+    .psel      (psel),
+    .penable   (penable),
+    .pwrite    (pwrite),
+    .pwdata    (pwdata),
+    .pstrb     (pstrb),
+    .pprot     (pprot),
+    .pready    (pready),
+    .prdata    (prdata),
+    .pslverr   (pslverr),
+    .cfg       (cfg),
+    .strobe    (strobe),
+    .marker    (marker),
+    .events    (events),
+    .cmd       (cmd),
+    .cmd_status(cmd_status),
+    .bank_use  (bank_use),
+    .irq       (irq)
+  );
+
+  // Transmit chains
+  mtp_tx_pair_t [NumChains-1:0] ref_pairs;
+
+  always_comb begin
+    events = '0;
+    for (int unsigned c = 0; c < NumChains; c++) begin
+      events.underflow[c] = chain_events[c].underflow;
+      events.sum_sat[c]   = chain_events[c].sum_sat;
+      events.cfr_miss[c]  = chain_events[c].cfr_miss;
+      events.clip[c]      = chain_events[c].clip;
+      events.hb_sat[c]    = chain_events[c].hb_sat;
+      events.dpd_sat[c]   = chain_events[c].dpd_sat;
+      events.out_sat[c]   = chain_events[c].out_sat;
+    end
+  end
+
+  for (genvar c = 0; c < NumChains; c++) begin : g_chain
+    mtp_chain u_chain (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .strobe         (strobe),
+      .marker         (marker),
+      .chain_cfg      (cfg.chain[c]),
+      .car_tdata      (car_tdata[c*CarriersPerChain+:CarriersPerChain]),
+      .car_tvalid     (car_tvalid[c*CarriersPerChain+:CarriersPerChain]),
+      .car_tready     (car_tready[c*CarriersPerChain+:CarriersPerChain]),
+      .lut_wr_valid   (lut_wr_valid[c]),
+      .lut_wr_ready   (lut_wr_ready[c]),
+      .lut_wr         (lut_wr),
+      .ref_pair       (ref_pairs[c]),
+      .dac_data       (dac_data[c]),
+      .dac_valid      (dac_valid[c]),
+      .underflow_event(chain_events[c].underflow),
+      .sum_sat_event  (chain_events[c].sum_sat),
+      .cfr_miss_event (chain_events[c].cfr_miss),
+      .clip_event     (chain_events[c].clip),
+      .hb_sat_event   (chain_events[c].hb_sat),
+      .dpd_sat_event  (chain_events[c].dpd_sat),
+      .out_sat_event  (chain_events[c].out_sat)
+    );
+  end
+
+  // Observation path
+  logic                  ref_push_valid;
+  mtp_cap_req_t          ref_push;
+  logic                  fb_push_valid;
+  mtp_cap_req_t          fb_push;
+  logic [CapLevelW-1:0]  ref_level;
+  logic [CapLevelW-1:0]  fb_level;
+  logic                  alloc_valid;
+  logic                  alloc_ok;
+  logic [CapSlotW-1:0]   alloc_slot;
+  logic                  cap_end_valid;
+  logic [CapSlotW-1:0]   cap_end_slot;
+  logic                  cap_end_keep;
+  logic [CapLenW-1:0]    eff_len;
+  logic [CapSlots-1:0]   slot_free;
+
+  mtp_obs #(
+    .NumChains(NumChains)
+  ) u_obs (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .obs_cfg       (cfg.obs),
+    .cap_start     (cmd.cap_start),
+    .cap_chain     (cmd.cap_chain),
+    .ref_pairs     (ref_pairs),
+    .fb_data       (fb_data),
+    .fb_valid      (fb_valid),
+    .obs_sel       (obs_sel),
+    .ref_push_valid(ref_push_valid),
+    .ref_push      (ref_push),
+    .fb_push_valid (fb_push_valid),
+    .fb_push       (fb_push),
+    .ref_level     (ref_level),
+    .fb_level      (fb_level),
+    .alloc_valid   (alloc_valid),
+    .alloc_ok      (alloc_ok),
+    .alloc_slot    (alloc_slot),
+    .cap_end_valid (cap_end_valid),
+    .cap_end_slot  (cap_end_slot),
+    .cap_end_keep  (cap_end_keep),
+    .eff_len       (eff_len),
+    .cap_busy      (cmd_status.cap_busy),
+    .cap_done      (cmd_status.cap_done),
+    .cap_fail      (cmd_status.cap_fail),
+    .cap_discard   (cmd_status.cap_discard),
+    .cap_slot      (cmd_status.cap_slot),
+    .cap_sat_count (cmd_status.cap_sat_count),
+    .cap_drop_count(cmd_status.cap_drop_count),
+    .cap_ref_power (cmd_status.cap_ref_power),
+    .cap_fb_power  (cmd_status.cap_fb_power),
+    .cap_flat      (cmd_status.cap_flat)
+  );
+
+  // Capture memory and arbiter
+  logic                  adapt_req_valid;
+  logic                  adapt_req_ready;
+  mtp_cap_req_t          adapt_req;
+  logic                  adapt_rsp_valid;
+  mtp_cap_rsp_t          adapt_rsp;
+  logic                  exp_req_valid;
+  logic                  exp_req_ready;
+  mtp_cap_req_t          exp_req;
+  logic                  exp_rsp_valid;
+  mtp_cap_rsp_t          exp_rsp;
+  logic                  exp_acquire_valid;
+  logic [CapSlotW-1:0]   exp_acquire_slot;
+  logic                  exp_acquire_ok;
+  logic                  exp_release_valid;
+  logic [CapSlotW-1:0]   exp_release_slot;
+
+  mtp_cap u_cap (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .arb_cfg           (cfg.arb),
+    .cap_len           (cfg.obs.cap_len),
+    .ref_push_valid    (ref_push_valid),
+    .ref_push          (ref_push),
+    .fb_push_valid     (fb_push_valid),
+    .fb_push           (fb_push),
+    .ref_level         (ref_level),
+    .fb_level          (fb_level),
+    .adapt_req_valid   (adapt_req_valid),
+    .adapt_req_ready   (adapt_req_ready),
+    .adapt_req         (adapt_req),
+    .adapt_rsp_valid   (adapt_rsp_valid),
+    .adapt_rsp         (adapt_rsp),
+    .exp_req_valid     (exp_req_valid),
+    .exp_req_ready     (exp_req_ready),
+    .exp_req           (exp_req),
+    .exp_rsp_valid     (exp_rsp_valid),
+    .exp_rsp           (exp_rsp),
+    .alloc_valid       (alloc_valid),
+    .alloc_ok          (alloc_ok),
+    .alloc_slot        (alloc_slot),
+    .cap_end_valid     (cap_end_valid),
+    .cap_end_slot      (cap_end_slot),
+    .cap_end_keep      (cap_end_keep),
+    .hold_release_valid(cmd.slot_release),
+    .hold_release_slot (cmd.slot_release_idx),
+    .exp_acquire_valid (exp_acquire_valid),
+    .exp_acquire_slot  (exp_acquire_slot),
+    .exp_acquire_ok    (exp_acquire_ok),
+    .exp_release_valid (exp_release_valid),
+    .exp_release_slot  (exp_release_slot),
+    .slot_free         (slot_free),
+    .eff_len           (eff_len)
+  );
+
+  assign cmd_status.slot_free = slot_free;
+
+  // The adaptation reader is not built yet
+  assign adapt_req_valid = 1'b0;
+  assign adapt_req = '0;
+
+  // Inputs of units that have not landed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{adapt_req_ready, adapt_rsp_valid, adapt_rsp, exp_req_ready, exp_rsp_valid,
+                           exp_rsp, exp_acquire_ok, m_axi_awready, m_axi_wready, m_axi_bid, m_axi_bresp,
+                           m_axi_bvalid, m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp,
+                           m_axi_rlast, m_axi_rvalid, pa_fault, lut_wr_ready, cfg, cmd, bank_use};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Idle values of outputs whose units have not landed
-  assign car_tready = '0;
-  assign dac_data = '0;
-  assign dac_valid = '0;
-  assign obs_sel = '0;
-  assign pready = 1'b0;
-  assign prdata = '0;
-  assign pslverr = 1'b0;
+  assign lut_wr_valid = '0;
+  assign lut_wr = '0;
+  assign exp_req_valid = 1'b0;
+  assign exp_req = '0;
+  assign exp_acquire_valid = 1'b0;
+  assign exp_acquire_slot = '0;
+  assign exp_release_valid = 1'b0;
+  assign exp_release_slot = '0;
+  assign cmd_status.exp_busy = 1'b0;
+  assign cmd_status.exp_done = 1'b0;
+  assign cmd_status.exp_error = 1'b0;
+  assign cmd_status.imp_busy = 1'b0;
+  assign cmd_status.imp_done = 1'b0;
+  assign cmd_status.imp_error = 1'b0;
   assign m_axi_awid = '0;
   assign m_axi_awaddr = '0;
   assign m_axi_awlen = '0;
@@ -116,6 +349,5 @@ module mtp_dfe
   assign m_axi_rready = 1'b0;
   assign pa_en = '0;
   assign pa_ramp = '0;
-  assign irq = 1'b0;
 
 endmodule

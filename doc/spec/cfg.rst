@@ -1,0 +1,235 @@
+Configuration unit
+==================
+
+The configuration unit (``mtp_cfg``) is the APB4 register file of the DFE. Software writes the
+shadow copy of the configuration struct at any time and then writes the commit register. The
+shadow is copied into a pending struct in that same cycle and moves into the committed struct
+``cfg`` at the next carrier strobe with no commit marker in flight. The unit also generates the
+carrier strobe, keeps the validity of every pulse and LUT bank, counts transmit events, raises the
+interrupt and turns the trigger registers into command pulses for the capture and DMA units.
+
+The register map itself is in the register map document. This page gives the behaviour behind it.
+Cycle numbers below count clock cycles, and a value "in cycle n" is the value a register holds
+between the rising edges that start and end cycle n. Cycle 0 is the cycle that ends with the first
+rising edge of ``clk`` at which ``rst_n`` is high.
+
+Ports
+-----
+
+========================== ========= ==========================================================
+Port                       Direction Description
+========================== ========= ==========================================================
+``clk``                    in        368.64 MHz clock
+``rst_n``                  in        Active-low reset, asynchronous assert, synchronous release
+``paddr`` ... ``pslverr``  in/out    APB4 subordinate, 16-bit address, 32-bit data
+``cfg``                    out       Committed configuration struct (``mtp_cfg_t``)
+``strobe``                 out       Carrier sample strobe, one cycle in three
+``marker``                 out       Commit marker, high in the strobe cycle where ``cfg`` changes
+``events``                 in        Transmit event increments (``mtp_event_t``)
+``cmd``                    out       Capture, slot, export and import commands (``mtp_cmd_t``)
+``cmd_status``             in        Capture, export and import status (``mtp_cmd_status_t``)
+``bank_use``               out       Pulse and LUT banks selected or draining (``mtp_bank_use_t``)
+``irq``                    out       Level interrupt
+========================== ========= ==========================================================
+
+The parameter ``NumChains`` (1 to 4, default 4) sets the number of mapped chains. Fields of
+``cfg`` for chains at or above ``NumChains`` keep their reset values, their events are ignored and
+their registers are unmapped.
+
+Carrier strobe
+--------------
+
+A modulo-3 phase counter is held at 0 in reset, so cycle 0 is a strobe cycle and ``strobe`` is
+high in cycles 0, 3, 6 and so on. ``strobe`` is also high while
+``rst_n`` is low, and units must ignore it then. A 32-bit counter numbers the strobes, the one in
+cycle 0 being strobe 0. STROBE_COUNT reads the number of strobe cycles before the access cycle,
+which in a strobe cycle is the number of that strobe. The counter wraps after 2^32 strobes.
+
+APB access
+----------
+
+The subordinate has no wait states once out of reset. ``pready`` is low while ``rst_n`` is low and
+in cycle 0, and high from cycle 1 on, so no transfer completes in reset. A transfer whose setup
+phase is in cycle 0 completes in cycle 1, and one whose access phase starts in cycle 0 gets one
+wait state. A read returns the register state in its access cycle. A write takes effect at the end of
+its access cycle and is visible to a read whose access cycle comes later. ``pprot`` is ignored.
+Byte enables apply to every write. A byte of an RW field whose ``pstrb`` bit is low keeps its
+value, and a W1C bit in such a byte is not cleared. The commit register, the trigger registers and
+the event counters act only on a write with ``pstrb[0]`` set. A write without it does nothing and
+gets no error.
+
+``prdata`` and ``pslverr`` are driven from registers that sample the request in the cycle before
+the access cycle (the setup cycle), so no APB input reaches them through logic. They are valid in
+the access cycle only.
+
+A transfer gets PSLVERR and changes nothing in the following cases.
+
+============================================ ==================================================
+Case                                         Notes
+============================================ ==================================================
+Unmapped address                             Read or write. Includes ``paddr[1:0]`` not 0,
+                                             chains at or above ``NumChains`` and every address
+                                             not in the register map. A read returns 0.
+Write to a read-only register                A register whose fields are all RO.
+Refused commit                               See the commit section (REASON 1, 2 or 3).
+Refused import start                         See the import section (REASON 1, 2 or 3).
+============================================ ==================================================
+
+Commit
+------
+
+The unit holds three copies of the configuration. The shadow is written over APB, the pending
+struct holds an accepted commit until its strobe, and the committed struct drives ``cfg``. Shadow
+registers read back the shadow, not ``cfg``.
+
+A write of 1 to COMMIT.GO in access cycle w is checked against the state in cycle w. If it is
+accepted, the whole shadow as it stands in cycle w is copied into the pending struct, so shadow
+writes after w never reach it, and COMMIT_STATUS.PENDING reads 1 from cycle w + 1. The pending
+struct is taken in the first strobe cycle t that satisfies both of these:
+
+- t >= w + 2, because the decision is made one cycle ahead from the registered pending flag.
+- t >= t0 + LatTotal + 9, where t0 is the cycle of the previous marker.
+
+In cycle t, ``marker`` is high, ``cfg`` already holds the new struct, PENDING reads 0 and
+COMMIT_STAMP reads the number of strobe t. A unit can therefore use ``cfg`` combinationally when
+``marker`` is high and register its slice there. The marker is in flight from cycle t through
+cycle t + LatTotal + 8, and COMMIT_STATUS.BUSY reads 1 over that span. With LatTotal = 688, two
+markers are at least 699 cycles apart, because 697 is the smallest spacing and the next one that
+is a multiple of 3 is 699. ``cfg`` changes in no other cycle.
+
+As an example, after reset a commit written in cycle 4 takes effect in cycle 6 with stamp 2, and
+BUSY reads 1 from cycle 6 to cycle 702. A second commit written in cycle 10 is accepted, stays
+pending and takes effect in cycle 705 with stamp 235. A third commit written in cycle 100 is
+refused, because the pending struct is occupied.
+
+A commit write is refused, with PSLVERR, in these cases, checked in this order:
+
+====== ====================== =============================================================
+REASON Name                   Condition in cycle w
+====== ====================== =============================================================
+1      Pending occupied       PENDING reads 1.
+2      Invalid pulse bank     A chain with ``enable`` set and ``cfr.stages`` not 0 selects a
+                              pulse bank that is not valid.
+3      Invalid LUT bank       A chain with ``enable`` set and ``dpd.bypass`` clear selects a
+                              LUT bank that is not valid.
+====== ====================== =============================================================
+
+Only these settings read a bank, so a chain brought up with CFR off and the predistorter
+bypassed needs no import. For reasons 2 and 3, COMMIT_STATUS.CHAIN gives the lowest failing chain,
+and a chain whose pulse and LUT banks are both invalid reports reason 2. Every commit write with
+GO set updates REASON and CHAIN, and an accepted one sets both to 0. A write with GO clear does
+nothing.
+
+Bank validity and import
+------------------------
+
+Each mapped chain has two pulse banks and two LUT banks, and BANK_VALID shows one bit for each. At
+reset every bank is invalid, because its contents are unknown. Software loads a bank through an
+import: it writes IMP_ADDR_LO and IMP_ADDR_HI, then IMP_START with the target, chain and bank.
+
+An IMP_START write in access cycle w is checked against the state in cycle w, in this order:
+
+====== ====================== =============================================================
+REASON Name                   Condition in cycle w
+====== ====================== =============================================================
+3      Bad target or chain    TARGET is 3, or CHAIN is at or above ``NumChains``.
+1      Import in flight       IMP_STATUS.BUSY reads 1.
+2      Bank selected          For a pulse or LUT target, the bank is selected by ``cfg`` or
+                              by the pending struct (``bank_use.*_selected``).
+====== ====================== =============================================================
+
+The selection check uses the raw bank select fields, whether or not the chain is enabled. A
+refused start gets PSLVERR, sets IMP_STATUS.REFUSED (cleared by writing 1) and records its reason
+in IMP_STATUS.REASON. An accepted start sets REASON to 0, and from cycle w + 1:
+
+- ``cmd.imp_start`` is high for that one cycle, with ``imp_target``, ``imp_chain``, ``imp_bank``
+  and ``imp_addr`` (the IMP_ADDR value of cycle w), which hold until the next accepted start.
+- A pulse or LUT target bank reads invalid, so a commit that selects it is refused even before
+  the first data arrives.
+- IMP_STATUS.BUSY reads 1.
+
+While BUSY is 1, a cycle with ``cmd_status.imp_done`` ends the import and makes the target bank
+valid from the next cycle. A cycle with ``cmd_status.imp_error`` ends the import and leaves the
+bank invalid, and so does a cycle with both. A coefficient import ends the same way and changes
+no bank. ``imp_done`` and ``imp_error`` while BUSY is 0 change no bank. The register file does not
+look at ``cmd_status.imp_busy``.
+
+A commit and an import start are both APB writes, so they can never meet in one cycle. A commit
+and ``imp_done`` can: the commit is checked with the bank still invalid and is refused.
+
+``bank_use`` is driven from registers for every mapped chain and bank b:
+
+- ``pulse_selected[ch][b]`` is high when ``cfg`` selects pulse bank b of chain ch, or the pending
+  struct is occupied and selects it, and ``lut_selected`` likewise for LUT banks.
+- ``pulse_draining[ch][b]`` is high while BUSY reads 1 and the struct that ``cfg`` held before the
+  last marker selected pulse bank b, and ``lut_draining`` likewise.
+
+The DMA unit holds an import into a draining bank until it has drained. Two rules of the
+architecture are not yet implemented here: an import of LUT entries or coefficients is to be
+refused while the chain adapts, and banks owned by the coefficient manager are to be refused too.
+Both need ports from the coefficient manager.
+
+Commands
+--------
+
+A write with ``pstrb[0]`` set to CAP_START, SLOT_RELEASE or EXP_START in access cycle w drives the
+matching start field of ``cmd`` high in cycle w + 1 only, with its parameters from the write
+(EXP_START takes ``exp_addr`` from EXP_ADDR as it stands in cycle w). Parameters hold until the
+next start of the same command. These commands are not checked here. The capture and DMA units
+decide what a start does while they are busy, and the CAP_START chain field is passed on as
+written. Two starts are never in consecutive cycles, because an APB transfer takes two.
+
+The capture outcome is latched. In a cycle where ``cmd_status.cap_done``, ``cap_fail`` or
+``cap_discard`` is high, CAP_STATUS.DONE, FAIL, DISCARD, FLAT and SLOT, CAP_COUNTS and the power
+registers take that cycle's values and show them from the next cycle. CAP_STATUS.BUSY, SLOT_FREE
+and EXP_STATUS.BUSY show ``cmd_status`` live.
+
+Event counters
+--------------
+
+Every field of ``events`` for a mapped chain has its own 16-bit counter. In each cycle the counter
+adds the field value (0 or 1 for one-bit fields, 0 to 3 for the two-bit ``dpd_sat`` and
+``out_sat``) and stops at 65535. A write with ``pstrb[0]`` set in cycle w loads the counter with
+the increment of cycle w, so an event in the clear cycle is not lost. For example, a counter at
+65534 that sees an ``out_sat`` of 3 reads 65535, and a clear in a cycle with ``dpd_sat`` = 2 leaves
+the DPD counter at 2.
+
+Interrupts
+----------
+
+IRQ_RAW latches each source in the cycle after it fires, whatever IRQ_ENABLE holds. IRQ_STATUS
+reads IRQ_RAW AND IRQ_ENABLE, and writing 1 to an IRQ_STATUS bit clears that bit of IRQ_RAW,
+enabled or not. A source that fires in the cycle of its clear stays set. ``irq`` is the OR of
+IRQ_RAW AND IRQ_ENABLE, so it rises in the cycle after the source fires, or after the enable
+write.
+
+============ ===============================================================
+Source       Set by
+============ ===============================================================
+UNDERFLOW    ``events.underflow[ch][c]``, bit 2 * ch + c
+CAP_DONE     ``cmd_status.cap_done``
+CAP_FAIL     ``cmd_status.cap_fail``
+EXP_DONE     ``cmd_status.exp_done``
+EXP_ERROR    ``cmd_status.exp_error``
+IMP_DONE     ``cmd_status.imp_done``
+IMP_ERROR    ``cmd_status.imp_error``
+============ ===============================================================
+
+Reset
+-----
+
+``rst_n`` is the only reset of the unit. While it is low, every register returns to its reset
+value, ``cfg`` returns to the reset struct, the pending struct and the marker are cleared, every
+bank is invalid, no import is in flight, ``cmd`` starts and ``irq`` are low and ``pready`` is low.
+A transfer under way when reset asserts does not complete while ``rst_n`` is low. A requester
+that is reset too drops it, and one that holds it sees it complete in cycle 1, against the reset
+state.
+
+The reset values of the shadow, which are also those of ``cfg``, leave the block silent and safe.
+Every chain and carrier is disabled, all CFR stages and the clipper are off, and the predistorter
+is bypassed (``dpd.bypass`` = 1) because the LUT contents are unknown. The carrier gains and the
+chain output gain are 16384 (1.0 in Q2.14), so a chain that software enables passes its carriers
+at unity gain. The arbiter window is 4096 cycles, the largest legal value (0 is not legal), every
+budget is 4096 grants, which never blocks a requester, and every weight is 1. All other fields are
+0. Among these, the output ramp step and the capture power ratio window must be set by software
+before a chain is enabled or a capture is screened.

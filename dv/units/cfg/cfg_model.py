@@ -1,0 +1,597 @@
+"""Cycle model of the configuration unit, written from its specification."""
+
+import re
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+HEADER = ROOT / "sw" / "include" / "mtp_dfe_regs.h"
+
+MAX_CHAINS = 4
+CARRIERS = 2
+CFR_STAGES = 3
+LAT_TOTAL = 16 + 3 * 200 + 16 + 16 + 32 + 8
+FLIGHT = LAT_TOTAL + 9
+EVENTS_PER_CHAIN = 10
+COUNT_MAX = 0xFFFF
+
+COMMIT_PENDING = 1
+COMMIT_PULSE = 2
+COMMIT_LUT = 3
+IMPORT_IN_FLIGHT = 1
+IMPORT_SELECTED = 2
+IMPORT_BAD = 3
+TARGET_PULSE = 0
+TARGET_LUT = 1
+TARGET_COEF = 2
+
+# Event counter order in a chain block, with the matching event field and index
+EVENT_REGS = [
+    ("EVT_UNDERFLOW0", "underflow", 0),
+    ("EVT_UNDERFLOW1", "underflow", 1),
+    ("EVT_SUM_SAT", "sum_sat", None),
+    ("EVT_CFR_MISS0", "cfr_miss", 0),
+    ("EVT_CFR_MISS1", "cfr_miss", 1),
+    ("EVT_CFR_MISS2", "cfr_miss", 2),
+    ("EVT_CLIP", "clip", None),
+    ("EVT_HB_SAT", "hb_sat", None),
+    ("EVT_DPD_SAT", "dpd_sat", None),
+    ("EVT_OUT_SAT", "out_sat", None),
+]
+
+# Interrupt sources, bit order of IRQ_RAW above the underflow bits
+IRQ_SOURCES = ["cap_done", "cap_fail", "exp_done", "exp_error", "imp_done", "imp_error"]
+
+
+def parse_header(path=HEADER):
+    """Registers of the generated C header: offsets, strides, resets and fields."""
+    text = Path(path).read_text()
+    access_codes = {
+        int(value): name for name, value in re.findall(r"#define MTP_DFE_ACCESS_(\w+) (\d+)u", text)
+    }
+    regs = {}
+    for name, base, stride in re.findall(
+        r"#define MTP_DFE_(\w+)_OFFSET\(n\) \(0x([0-9a-f]+)u \+ 0x([0-9a-f]+)u \* \(n\)\)", text
+    ):
+        regs[name] = {"offset": int(base, 16), "stride": int(stride, 16), "fields": {}}
+    for name, base in re.findall(r"#define MTP_DFE_(\w+)_OFFSET 0x([0-9a-f]+)u", text):
+        regs[name] = {"offset": int(base, 16), "stride": 0, "fields": {}}
+    for name, value in re.findall(r"#define MTP_DFE_(\w+)_RESET 0x([0-9a-f]+)u", text):
+        if name in regs:
+            regs[name]["reset"] = int(value, 16)
+    # Field names are found through their SHIFT line, longest register name first
+    names = sorted(regs, key=len, reverse=True)
+    for full, shift in re.findall(r"#define MTP_DFE_(\w+)_SHIFT (\d+)u", text):
+        reg = next(n for n in names if full.startswith(n + "_"))
+        field = full[len(reg) + 1 :]
+        mask = int(re.search(rf"#define MTP_DFE_{full}_MASK 0x([0-9a-f]+)u", text).group(1), 16)
+        reset = int(re.search(rf"#define MTP_DFE_{full}_RESET 0x([0-9a-f]+)u", text).group(1), 16)
+        code = re.search(rf"#define MTP_DFE_{full}_ACCESS MTP_DFE_ACCESS_(\w+)", text).group(1)
+        regs[reg]["fields"][field] = {
+            "shift": int(shift),
+            "mask": mask,
+            "reset": reset,
+            "access": code,
+        }
+    assert access_codes, "no access codes in the header"
+    for name, reg in regs.items():
+        assert "reset" in reg, f"{name} has no reset value"
+        assert reg["fields"], f"{name} has no fields"
+    return regs
+
+
+class Packer:
+    """Builds a packed SystemVerilog struct, first field at the MSB."""
+
+    def __init__(self):
+        self.value = 0
+        self.width = 0
+
+    def put(self, width, value):
+        assert 0 <= value < (1 << width), (width, value)
+        self.value = (self.value << width) | value
+        self.width += width
+
+
+class CfgModel:
+    def __init__(self, regs, num_chains):
+        self.regs = regs
+        self.num_chains = num_chains
+        self.by_offset = {}
+        for name, reg in regs.items():
+            copies = num_chains if reg["stride"] else 1
+            for chain in range(copies):
+                self.by_offset[reg["offset"] + chain * reg["stride"]] = (name, chain)
+        self.reset()
+
+    # State
+
+    def reset(self):
+        self.cycle = None
+        self.words = {}
+        for offset, (name, _) in self.by_offset.items():
+            if self.is_stored(name):
+                self.words[offset] = self.regs[name]["reset"]
+        self.shadow_cfg = None
+        self.committed = self.snapshot()
+        self.pending = None
+        self.pending_cycle = None
+        self.last_marker = None
+        self.stamp = 0
+        self.draining = None
+        self.commit_reason = 0
+        self.commit_chain = 0
+        self.pulse_valid = [[False, False] for _ in range(MAX_CHAINS)]
+        self.lut_valid = [[False, False] for _ in range(MAX_CHAINS)]
+        self.imp_busy = False
+        self.imp_job = (0, 0, 0)
+        self.imp_reason = 0
+        self.imp_refused = False
+        self.counts = [[0] * EVENTS_PER_CHAIN for _ in range(MAX_CHAINS)]
+        self.irq_raw = 0
+        self.cap = {
+            "done": 0,
+            "fail": 0,
+            "discard": 0,
+            "flat": 0,
+            "slot": 0,
+            "sat": 0,
+            "drop": 0,
+            "ref_power": 0,
+            "fb_power": 0,
+        }
+        self.cmd = {
+            "cap_start": 0,
+            "cap_chain": 0,
+            "slot_release": 0,
+            "slot_release_idx": 0,
+            "exp_start": 0,
+            "exp_slot": 0,
+            "exp_ref": 0,
+            "exp_fb": 0,
+            "exp_addr": 0,
+            "imp_start": 0,
+            "imp_target": 0,
+            "imp_chain": 0,
+            "imp_bank": 0,
+            "imp_addr": 0,
+        }
+
+    def is_stored(self, name):
+        """Registers whose value is a software-written word."""
+        fields = self.regs[name]["fields"].values()
+        return all(f["access"] == "RW" for f in fields)
+
+    def offset(self, name, chain=0):
+        return self.regs[name]["offset"] + chain * self.regs[name]["stride"]
+
+    def field(self, words, name, field, chain=0):
+        info = self.regs[name]["fields"][field]
+        return (words[self.offset(name, chain)] & info["mask"]) >> info["shift"]
+
+    def snapshot(self):
+        return {
+            offset: word
+            for offset, word in self.words.items()
+            if self.by_offset[offset][0].startswith(("CH_", "OBS_", "ADAPT_", "ARB_"))
+        }
+
+    # Derived values
+
+    def chain_words(self, snap, chain):
+        """A chain's view of a snapshot; unmapped chains use the reset values."""
+        if chain < self.num_chains:
+            return snap, chain
+        reset = {self.offset(n, 0): r["reset"] for n, r in self.regs.items() if r["stride"]}
+        return reset, 0
+
+    def pulse_bank(self, snap, chain):
+        words, index = self.chain_words(snap, chain)
+        return self.field(words, "CH_CFR_CTRL", "PULSE_BANK", index)
+
+    def lut_bank(self, snap, chain):
+        words, index = self.chain_words(snap, chain)
+        return self.field(words, "CH_DPD_CTRL", "LUT_BANK", index)
+
+    def busy(self):
+        return self.last_marker is not None and self.cycle <= self.last_marker + FLIGHT - 1
+
+    def pready(self):
+        return self.cycle is not None and self.cycle >= 1
+
+    def strobe(self):
+        return self.cycle is None or self.cycle % 3 == 0
+
+    def marker(self):
+        return self.cycle is not None and self.cycle == self.last_marker
+
+    def strobe_count(self):
+        return 0 if self.cycle is None else ((self.cycle + 2) // 3) & 0xFFFFFFFF
+
+    def selected(self, kind, chain, bank):
+        pick = self.pulse_bank if kind == TARGET_PULSE else self.lut_bank
+        hit = pick(self.committed, chain) == bank
+        if self.pending is not None:
+            hit = hit or pick(self.pending, chain) == bank
+        return hit
+
+    def irq_enable(self):
+        return self.words[self.offset("IRQ_ENABLE")]
+
+    # Outputs
+
+    def cfg_value(self, snap=None):
+        snap = self.committed if snap is None else snap
+        p = Packer()
+        for chain in reversed(range(MAX_CHAINS)):
+            words, n = self.chain_words(snap, chain)
+
+            def f(name, field):
+                return self.field(words, name, field, n)
+
+            p.put(1, f("CH_CTRL", "ENABLE"))
+            for car in reversed(range(CARRIERS)):
+                p.put(1, f(f"CH_CAR{car}_CTRL", "ENABLE"))
+                p.put(2, f(f"CH_CAR{car}_CTRL", "BW_CLASS"))
+                p.put(32, f(f"CH_CAR{car}_NCO", "FCW"))
+                p.put(16, f(f"CH_CAR{car}_GAIN", "GAIN"))
+            p.put(2, f("CH_CFR_CTRL", "STAGES"))
+            for stage in reversed(range(CFR_STAGES)):
+                p.put(16, f(f"CH_CFR_STAGE{stage}", "THRESHOLD"))
+                p.put(3, f(f"CH_CFR_STAGE{stage}", "WIN_HALF"))
+            p.put(1, f("CH_CFR_CTRL", "CLIP_ENABLE"))
+            p.put(16, f("CH_CFR_CLIP", "THRESHOLD"))
+            p.put(1, f("CH_CFR_CTRL", "PULSE_BANK"))
+            p.put(1, f("CH_DPD_CTRL", "BYPASS"))
+            p.put(1, f("CH_DPD_CTRL", "LUT_BANK"))
+            p.put(8, f("CH_DPD_CTRL", "BRANCH_EN"))
+            p.put(8, f("CH_DPD_CROSS", "D"))
+            p.put(8, f("CH_DPD_CROSS", "E"))
+            p.put(16, f("CH_OUT_GAIN", "GAIN"))
+            p.put(16, f("CH_OUT_RAMP", "STEP"))
+            p.put(4, f("CH_OUT_CTRL", "AVG_WINDOW_LOG2"))
+            p.put(32, f("CH_OUT_AVG_THRESHOLD", "THRESHOLD"))
+            p.put(32, f("CH_OUT_PEAK_THRESHOLD", "THRESHOLD"))
+            p.put(1, f("CH_OUT_CTRL", "PROTECT_ENABLE"))
+            p.put(1, f("CH_ADAPT_CTRL", "ENABLE"))
+            p.put(24, f("CH_ADAPT_INTERVAL", "INTERVAL"))
+            p.put(24, f("CH_ADAPT_ORDER", "ORDER"))
+            p.put(8, f("CH_ADAPT_CTRL", "MU"))
+
+        def g(name, field):
+            return self.field(snap, name, field)
+
+        p.put(12, g("OBS_SETTLE", "SETTLE"))
+        p.put(2, g("OBS_CAP_LEN", "CAP_LEN"))
+        p.put(16, g("OBS_FLAT_LEN", "FLAT_LEN"))
+        p.put(16, g("OBS_SAT_LIMIT", "LIMIT"))
+        p.put(16, g("OBS_DROP_LIMIT", "LIMIT"))
+        p.put(16, g("OBS_RATIO", "LO"))
+        p.put(16, g("OBS_RATIO", "HI"))
+        p.put(4, g("OBS_DC", "SHIFT"))
+        p.put(10, g("ADAPT_LAG_RANGE", "LAG_RANGE"))
+        p.put(16, g("ADAPT_CONF_THRESHOLD", "THRESHOLD"))
+        p.put(32, g("ADAPT_PIVOT_THRESHOLD", "THRESHOLD"))
+        p.put(32, g("ADAPT_LAMBDA", "LAMBDA"))
+        p.put(32, g("ADAPT_NOISE_POWER", "POWER"))
+        p.put(13, g("ARB_WINDOW", "WINDOW"))
+        for req in reversed(range(4)):
+            p.put(13, g(f"ARB_BUDGET{req}", "BUDGET"))
+        for name in ["EXPORT", "ADAPT", "FB", "REF"]:
+            p.put(4, g("ARB_WEIGHT", name))
+        return p.value
+
+    def cmd_value(self):
+        c = self.cmd
+        p = Packer()
+        for name, width in [
+            ("cap_start", 1),
+            ("cap_chain", 2),
+            ("slot_release", 1),
+            ("slot_release_idx", 2),
+            ("exp_start", 1),
+            ("exp_slot", 2),
+            ("exp_ref", 1),
+            ("exp_fb", 1),
+            ("exp_addr", 40),
+            ("imp_start", 1),
+            ("imp_target", 2),
+            ("imp_chain", 2),
+            ("imp_bank", 1),
+            ("imp_addr", 40),
+        ]:
+            p.put(width, c[name])
+        return p.value
+
+    def bank_use_value(self):
+        groups = {"pulse_selected": 0, "pulse_draining": 0, "lut_selected": 0, "lut_draining": 0}
+        for chain in range(self.num_chains):
+            for bank in range(2):
+                bit = 1 << (2 * chain + bank)
+                if self.selected(TARGET_PULSE, chain, bank):
+                    groups["pulse_selected"] |= bit
+                if self.selected(TARGET_LUT, chain, bank):
+                    groups["lut_selected"] |= bit
+                if self.busy() and self.draining is not None:
+                    if self.draining[0][chain] == bank:
+                        groups["pulse_draining"] |= bit
+                    if self.draining[1][chain] == bank:
+                        groups["lut_draining"] |= bit
+        p = Packer()
+        for name in ["pulse_selected", "pulse_draining", "lut_selected", "lut_draining"]:
+            p.put(8, groups[name])
+        return p.value
+
+    def irq(self):
+        return int(bool(self.irq_raw & self.irq_enable()))
+
+    def outputs(self):
+        return {
+            "pready": int(self.pready()),
+            "strobe": int(self.strobe()),
+            "marker": int(self.marker()),
+            "irq": self.irq(),
+            "cfg": self.cfg_value(),
+            "cmd": self.cmd_value(),
+            "bank_use": self.bank_use_value(),
+        }
+
+    # APB view
+
+    def decode(self, addr):
+        return self.by_offset.get(addr)
+
+    def read(self, addr, status):
+        """Read value and error of an access in this cycle."""
+        hit = self.decode(addr)
+        if hit is None:
+            return 0, True
+        name, chain = hit
+        if self.is_stored(name):
+            return self.words[addr], False
+        if name == "ID":
+            return (0x4D44 << 16) | (1 << 8) | self.num_chains, False
+        if name == "COMMIT_STATUS":
+            value = int(self.pending is not None) | (int(self.busy()) << 1)
+            return value | (self.commit_reason << 4) | (self.commit_chain << 8), False
+        if name == "STROBE_COUNT":
+            return self.strobe_count(), False
+        if name == "COMMIT_STAMP":
+            return self.stamp, False
+        if name == "BANK_VALID":
+            value = 0
+            for chain in range(MAX_CHAINS):
+                for bank in range(2):
+                    value |= int(self.pulse_valid[chain][bank]) << (2 * chain + bank)
+                    value |= int(self.lut_valid[chain][bank]) << (8 + 2 * chain + bank)
+            return value, False
+        if name == "IRQ_RAW":
+            return self.irq_raw, False
+        if name == "IRQ_STATUS":
+            return self.irq_raw & self.irq_enable(), False
+        if name == "CAP_STATUS":
+            c = self.cap
+            value = status["cap_busy"] | (c["done"] << 4) | (c["fail"] << 5) | (c["discard"] << 6)
+            return value | (c["flat"] << 7) | (c["slot"] << 8) | (status["slot_free"] << 12), False
+        if name == "CAP_COUNTS":
+            return self.cap["sat"] | (self.cap["drop"] << 16), False
+        if name == "CAP_REF_POWER_LO":
+            return self.cap["ref_power"] & 0xFFFFFFFF, False
+        if name == "CAP_REF_POWER_HI":
+            return self.cap["ref_power"] >> 32, False
+        if name == "CAP_FB_POWER_LO":
+            return self.cap["fb_power"] & 0xFFFFFFFF, False
+        if name == "CAP_FB_POWER_HI":
+            return self.cap["fb_power"] >> 32, False
+        if name == "EXP_STATUS":
+            return status["exp_busy"], False
+        if name == "IMP_STATUS":
+            return int(self.imp_busy) | (self.imp_reason << 4) | (int(self.imp_refused) << 8), False
+        if name.startswith("EVT_"):
+            index = [r[0] for r in EVENT_REGS].index(name)
+            return self.counts[chain][index], False
+        # Write-only trigger registers
+        return 0, False
+
+    def commit_check(self):
+        if self.pending is not None:
+            return COMMIT_PENDING, 0
+        for chain in range(self.num_chains):
+            enable = self.field(self.words, "CH_CTRL", "ENABLE", chain)
+            stages = self.field(self.words, "CH_CFR_CTRL", "STAGES", chain)
+            bypass = self.field(self.words, "CH_DPD_CTRL", "BYPASS", chain)
+            pulse = self.field(self.words, "CH_CFR_CTRL", "PULSE_BANK", chain)
+            lut = self.field(self.words, "CH_DPD_CTRL", "LUT_BANK", chain)
+            if enable and stages and not self.pulse_valid[chain][pulse]:
+                return COMMIT_PULSE, chain
+            if enable and not bypass and not self.lut_valid[chain][lut]:
+                return COMMIT_LUT, chain
+        return 0, 0
+
+    def import_check(self, target, chain, bank):
+        if target == 3 or chain >= self.num_chains:
+            return IMPORT_BAD
+        if self.imp_busy:
+            return IMPORT_IN_FLIGHT
+        if target in (TARGET_PULSE, TARGET_LUT) and self.selected(target, chain, bank):
+            return IMPORT_SELECTED
+        return 0
+
+    def write_error(self, addr, data, strb):
+        """Error of a write in this cycle, without side effects."""
+        hit = self.decode(addr)
+        if hit is None:
+            return True
+        name, _ = hit
+        if all(f["access"] == "RO" for f in self.regs[name]["fields"].values()):
+            return True
+        if name == "COMMIT" and strb & 1 and data & 1:
+            return self.commit_check()[0] != 0
+        if name == "IMP_START" and strb & 1:
+            return self.import_check(data & 3, (data >> 4) & 3, (data >> 6) & 1) != 0
+        return False
+
+    # Clock step
+
+    def step(self, apb, events, status):
+        """Advance one clock. apb is None or (write, addr, data, strb) for a completing access."""
+        if self.cycle is None:
+            self.cycle = 0
+        nxt_cycle = self.cycle + 1
+        cmd = dict(self.cmd)
+        for start in ["cap_start", "slot_release", "exp_start", "imp_start"]:
+            cmd[start] = 0
+        words = dict(self.words)
+        irq_clear = 0
+        counter_clear = None
+        pending = self.pending
+        pending_cycle = self.pending_cycle
+        commit_reason, commit_chain = self.commit_reason, self.commit_chain
+        imp_busy, imp_job = self.imp_busy, self.imp_job
+        imp_reason, imp_refused = self.imp_reason, self.imp_refused
+        pulse_valid = [list(v) for v in self.pulse_valid]
+        lut_valid = [list(v) for v in self.lut_valid]
+        accepted_import = False
+
+        if apb is not None and apb[0] and not self.write_error(*apb[1:]):
+            _, addr, data, strb = apb
+            name, chain = self.decode(addr)
+            byte_mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
+            fields = self.regs[name]["fields"]
+            if self.is_stored(name):
+                mask = sum(f["mask"] for f in fields.values())
+                words[addr] = ((words[addr] & ~byte_mask) | (data & byte_mask)) & mask
+            elif name == "IRQ_STATUS":
+                irq_clear = data & byte_mask
+            elif name == "IMP_STATUS":
+                if data & byte_mask & fields["REFUSED"]["mask"]:
+                    imp_refused = False
+            elif strb & 1:
+                if name == "COMMIT" and data & 1:
+                    pending = self.snapshot()
+                    pending_cycle = self.cycle
+                    commit_reason, commit_chain = 0, 0
+                elif name == "CAP_START":
+                    cmd.update(cap_start=1, cap_chain=data & 3)
+                elif name == "SLOT_RELEASE":
+                    cmd.update(slot_release=1, slot_release_idx=data & 3)
+                elif name == "EXP_START":
+                    addr40 = self.words[self.offset("EXP_ADDR_LO")] | (
+                        self.words[self.offset("EXP_ADDR_HI")] << 32
+                    )
+                    cmd.update(
+                        exp_start=1,
+                        exp_slot=data & 3,
+                        exp_ref=(data >> 4) & 1,
+                        exp_fb=(data >> 5) & 1,
+                        exp_addr=addr40,
+                    )
+                elif name == "IMP_START":
+                    target, ichain, bank = data & 3, (data >> 4) & 3, (data >> 6) & 1
+                    addr40 = self.words[self.offset("IMP_ADDR_LO")] | (
+                        self.words[self.offset("IMP_ADDR_HI")] << 32
+                    )
+                    cmd.update(imp_start=1, imp_target=target, imp_chain=ichain, imp_bank=bank)
+                    cmd["imp_addr"] = addr40
+                    imp_busy, imp_job, imp_reason = True, (target, ichain, bank), 0
+                    accepted_import = True
+                    if target == TARGET_PULSE:
+                        pulse_valid[ichain][bank] = False
+                    if target == TARGET_LUT:
+                        lut_valid[ichain][bank] = False
+                elif name.startswith("EVT_"):
+                    counter_clear = (chain, [r[0] for r in EVENT_REGS].index(name))
+        elif apb is not None and apb[0]:
+            _, addr, data, strb = apb
+            hit = self.decode(addr)
+            name = hit[0] if hit else None
+            if name == "COMMIT":
+                commit_reason, commit_chain = self.commit_check()
+            if name == "IMP_START":
+                imp_reason = self.import_check(data & 3, (data >> 4) & 3, (data >> 6) & 1)
+                imp_refused = True
+
+        # Import end
+        if self.imp_busy and not accepted_import and (status["imp_done"] or status["imp_error"]):
+            imp_busy = False
+            target, ichain, bank = self.imp_job
+            if status["imp_done"] and not status["imp_error"]:
+                if target == TARGET_PULSE:
+                    pulse_valid[ichain][bank] = True
+                if target == TARGET_LUT:
+                    lut_valid[ichain][bank] = True
+
+        # Counters
+        counts = [list(c) for c in self.counts]
+        for chain in range(self.num_chains):
+            for index, (_, field, sub) in enumerate(EVENT_REGS):
+                value = events[field][chain] if sub is None else events[field][chain][sub]
+                if counter_clear == (chain, index):
+                    counts[chain][index] = value
+                else:
+                    counts[chain][index] = min(COUNT_MAX, counts[chain][index] + value)
+
+        # Interrupts
+        raw_set = 0
+        for chain in range(self.num_chains):
+            for car in range(CARRIERS):
+                if events["underflow"][chain][car]:
+                    raw_set |= 1 << (2 * chain + car)
+        for bit, name in enumerate(IRQ_SOURCES):
+            if status[name]:
+                raw_set |= 1 << (8 + bit)
+        irq_raw = (self.irq_raw & ~irq_clear) | raw_set
+
+        # Capture outcome
+        cap = dict(self.cap)
+        if status["cap_done"] or status["cap_fail"] or status["cap_discard"]:
+            cap = {
+                "done": status["cap_done"],
+                "fail": status["cap_fail"],
+                "discard": status["cap_discard"],
+                "flat": status["cap_flat"],
+                "slot": status["cap_slot"],
+                "sat": status["cap_sat_count"],
+                "drop": status["cap_drop_count"],
+                "ref_power": status["cap_ref_power"],
+                "fb_power": status["cap_fb_power"],
+            }
+
+        # Commit launch at the next cycle
+        committed, stamp, last_marker, draining = (
+            self.committed,
+            self.stamp,
+            self.last_marker,
+            self.draining,
+        )
+        if (
+            self.pending is not None
+            and nxt_cycle % 3 == 0
+            and nxt_cycle >= self.pending_cycle + 2
+            and (self.last_marker is None or nxt_cycle >= self.last_marker + FLIGHT)
+        ):
+            draining = (
+                [self.pulse_bank(self.committed, c) for c in range(MAX_CHAINS)],
+                [self.lut_bank(self.committed, c) for c in range(MAX_CHAINS)],
+            )
+            committed = self.pending
+            stamp = nxt_cycle // 3
+            last_marker = nxt_cycle
+            pending = None if pending is self.pending else pending
+
+        self.cycle = nxt_cycle
+        self.words = words
+        self.cmd = cmd
+        self.pending, self.pending_cycle = pending, pending_cycle
+        self.committed, self.stamp, self.last_marker, self.draining = (
+            committed,
+            stamp,
+            last_marker,
+            draining,
+        )
+        self.commit_reason, self.commit_chain = commit_reason, commit_chain
+        self.imp_busy, self.imp_job = imp_busy, imp_job
+        self.imp_reason, self.imp_refused = imp_reason, imp_refused
+        self.pulse_valid, self.lut_valid = pulse_valid, lut_valid
+        self.counts = counts
+        self.irq_raw = irq_raw
+        self.cap = cap

@@ -1,0 +1,13 @@
+"""Unit tests of rtl/cfg."""
+
+import simrun
+
+SOURCES = [simrun.RTL / "pkg" / "mtp_pkg.sv"] + simrun.read_filelist("cfg/cfg.f")
+
+
+def test_cfg():
+    simrun.run("mtp_cfg", "tb_cfg", SOURCES, "cfg4", parameters={"NumChains": 4})
+
+
+def test_cfg_one_chain():
+    simrun.run("mtp_cfg", "tb_cfg", SOURCES, "cfg1", parameters={"NumChains": 1})

@@ -1,0 +1,4 @@
+cfg/mtp_cfg_reg_pkg.sv
+cfg/mtp_cfg_commit.sv
+cfg/mtp_cfg_events.sv
+cfg/mtp_cfg.sv

@@ -1,0 +1,553 @@
+// APB writes land in shadow registers, and a commit write copies the whole shadow
+// into the pending struct in its access cycle. The commit block moves it into cfg at
+// a strobe and launches the marker. We track pulse and LUT bank validity here,
+// refuse commits and imports that would expose a bank being written, and turn the
+// trigger registers into one-clock command pulses.
+module mtp_cfg
+  import mtp_pkg::*;
+  import mtp_cfg_reg_pkg::*;
+#(
+    parameter int unsigned NumChains = 4
+) (
+    input logic clk,
+    // The disable iff of the assertions samples rst_n, which lint counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // APB4 subordinate
+    input  logic [  ApbAddrW-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [  ApbDataW-1:0] pwdata,
+    input  logic [ApbDataW/8-1:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic                  pready,
+    output logic [  ApbDataW-1:0] prdata,
+    output logic                  pslverr,
+
+    output mtp_cfg_t        cfg,
+    output logic            strobe,
+    output logic            marker,
+    input  mtp_event_t      events,
+    output mtp_cmd_t        cmd,
+    // The import in flight is tracked here from the accepted start, so imp_busy is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mtp_cmd_status_t cmd_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output mtp_bank_use_t   bank_use,
+    output logic            irq
+);
+
+  localparam int unsigned ChainsW = 4;
+  localparam int unsigned CapPowerW = 48;
+
+  typedef logic [MaxChains-1:0][1:0] bank_bits_t;
+
+  // APB request, sampled while psel is high
+  logic ready_q;
+  logic sel_q;
+  addr_t addr_q;
+  logic write_q;
+  word_t wdata_q;
+  logic [ApbDataW/8-1:0] strb_q;
+  logic access;
+
+  // Decode
+  logic aligned;
+  logic [RegionW-1:0] region;
+  word_idx_t word;
+  logic [ChainIdxW-1:0] block_chain;
+  logic [ChainIdxW-1:0] event_chain;
+  event_idx_t event_index;
+  logic in_chain;
+  logic in_global;
+  logic in_command;
+  logic in_event;
+  logic in_shared;
+  logic mapped;
+  logic read_only;
+  word_t read_value;
+  word_t merged;
+  logic do_write;
+  logic trigger;
+
+  // State
+  mtp_cfg_t shadow_q;
+  bank_bits_t pulse_valid_q;
+  bank_bits_t lut_valid_q;
+  commit_result_e commit_reason_q;
+  logic [ChainIdxW-1:0] commit_chain_q;
+  logic imp_busy_q;
+  mtp_import_target_e imp_target_q;
+  logic [ChainIdxW-1:0] imp_chain_q;
+  logic imp_bank_q;
+  import_result_e imp_reason_q;
+  logic imp_refused_q;
+  logic [AxiAddrW-1:0] exp_addr_q;
+  logic [AxiAddrW-1:0] imp_addr_q;
+  mtp_cmd_t cmd_q;
+  logic cap_done_q;
+  logic cap_fail_q;
+  logic cap_discard_q;
+  logic cap_flat_q;
+  logic [CapSlotW-1:0] cap_slot_q;
+  logic [15:0] cap_sat_q;
+  logic [15:0] cap_drop_q;
+  logic [CapPowerW-1:0] cap_ref_power_q;
+  logic [CapPowerW-1:0] cap_fb_power_q;
+
+  // Commit block
+  logic commit_pending;
+  logic commit_busy;
+  logic [31:0] strobe_count;
+  logic [31:0] commit_stamp;
+  logic take;
+
+  // Events block
+  logic [15:0] event_count;
+  logic [IrqSources-1:0] irq_raw;
+  logic [IrqSources-1:0] irq_enable;
+
+  // Register writes of this cycle
+  logic commit_write;
+  commit_result_e commit_result;
+  logic [ChainIdxW-1:0] commit_refuse_chain;
+  logic import_write;
+  import_result_e import_result;
+  mtp_import_target_e import_target;
+  logic [ChainIdxW-1:0] import_chain;
+  logic import_bank;
+  logic import_accept;
+  logic cap_outcome;
+
+  function automatic logic chain_mapped(logic [ChainIdxW-1:0] chain);
+    return 32'(chain) < NumChains;
+  endfunction
+
+  // APB front end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      sel_q   <= 1'b0;
+      addr_q  <= '0;
+      write_q <= 1'b0;
+      wdata_q <= '0;
+      strb_q  <= '0;
+    end else begin
+      ready_q <= 1'b1;
+      sel_q   <= psel;
+      if (psel) begin
+        addr_q  <= paddr;
+        write_q <= pwrite;
+        wdata_q <= pwdata;
+        strb_q  <= pstrb;
+      end
+    end
+  end
+
+  // The access cycle uses the copies taken in the cycle before, which hold the same
+  // request, so no APB input reaches prdata or pslverr through logic
+  assign access = psel && penable && ready_q;
+  assign pready = ready_q;
+
+  // Address decode
+  assign aligned = (addr_q[1:0] == 2'b00);
+  assign region = addr_q[15:8];
+  assign word = addr_q[7:2];
+  assign block_chain = addr_q[9:8];
+  assign event_chain = addr_q[7:6];
+  assign event_index = addr_q[5:2];
+  assign in_chain = aligned && (addr_q[15:10] == RegionChain) && chain_mapped(
+      block_chain
+  ) && chain_word_mapped(
+      word
+  );
+  assign in_global = aligned && (region == RegionGlobal) && (word <= WordIrqEnable);
+  assign in_command = aligned && (region == RegionCommand) && (word <= WordImpStatus);
+  assign in_event = aligned && (region == RegionEvent) && chain_mapped(
+      event_chain
+  ) && (32'(event_index) < EventsPerChain);
+  assign in_shared = aligned && (region == RegionShadow) && shared_word_mapped(word);
+  assign mapped = in_chain || in_global || in_command || in_event || in_shared;
+
+  // Read view
+  always_comb begin
+    read_value = '0;
+    read_only  = 1'b0;
+    if (in_chain) begin
+      read_value = chain_read(shadow_q.chain[block_chain], word);
+    end else if (in_shared) begin
+      read_value = shared_read({shadow_q.obs, shadow_q.adapt, shadow_q.arb}, word);
+    end else if (in_event) begin
+      read_value[15:0] = event_count;
+    end else if (in_global) begin
+      case (word)
+        WordId: begin
+          read_value[31:16] = IdIdent;
+          read_value[15:8]  = IdVersion;
+          read_value[3:0]   = ChainsW'(NumChains);
+          read_only         = 1'b1;
+        end
+        WordCommitStatus: begin
+          read_value[0]   = commit_pending;
+          read_value[1]   = commit_busy;
+          read_value[6:4] = commit_reason_q;
+          read_value[9:8] = commit_chain_q;
+          read_only       = 1'b1;
+        end
+        WordStrobeCount: begin
+          read_value = strobe_count;
+          read_only  = 1'b1;
+        end
+        WordCommitStamp: begin
+          read_value = commit_stamp;
+          read_only  = 1'b1;
+        end
+        WordBankValid: begin
+          for (int unsigned ch = 0; ch < MaxChains; ch++) begin
+            read_value[2*ch+:2]   = pulse_valid_q[ch];
+            read_value[8+2*ch+:2] = lut_valid_q[ch];
+          end
+          read_only = 1'b1;
+        end
+        WordIrqRaw: begin
+          read_value[IrqSources-1:0] = irq_raw;
+          read_only = 1'b1;
+        end
+        WordIrqStatus: read_value[IrqSources-1:0] = irq_raw & irq_enable;
+        WordIrqEnable: read_value[IrqSources-1:0] = irq_enable;
+        default: read_value = '0;
+      endcase
+    end else if (in_command) begin
+      case (word)
+        WordExpAddrLo: read_value = exp_addr_q[31:0];
+        WordExpAddrHi: read_value[AxiAddrW-33:0] = exp_addr_q[AxiAddrW-1:32];
+        WordImpAddrLo: read_value = imp_addr_q[31:0];
+        WordImpAddrHi: read_value[AxiAddrW-33:0] = imp_addr_q[AxiAddrW-1:32];
+        WordCapStatus: begin
+          read_value[0]     = cmd_status.cap_busy;
+          read_value[4]     = cap_done_q;
+          read_value[5]     = cap_fail_q;
+          read_value[6]     = cap_discard_q;
+          read_value[7]     = cap_flat_q;
+          read_value[9:8]   = cap_slot_q;
+          read_value[15:12] = cmd_status.slot_free;
+          read_only         = 1'b1;
+        end
+        WordCapCounts: begin
+          read_value = {cap_drop_q, cap_sat_q};
+          read_only  = 1'b1;
+        end
+        WordCapRefPowerLo: begin
+          read_value = cap_ref_power_q[31:0];
+          read_only  = 1'b1;
+        end
+        WordCapRefPowerHi: begin
+          read_value[CapPowerW-33:0] = cap_ref_power_q[CapPowerW-1:32];
+          read_only = 1'b1;
+        end
+        WordCapFbPowerLo: begin
+          read_value = cap_fb_power_q[31:0];
+          read_only  = 1'b1;
+        end
+        WordCapFbPowerHi: begin
+          read_value[CapPowerW-33:0] = cap_fb_power_q[CapPowerW-1:32];
+          read_only = 1'b1;
+        end
+        WordExpStatus: begin
+          read_value[0] = cmd_status.exp_busy;
+          read_only     = 1'b1;
+        end
+        WordImpStatus: begin
+          read_value[0]   = imp_busy_q;
+          read_value[6:4] = imp_reason_q;
+          read_value[8]   = imp_refused_q;
+        end
+        default:       read_value = '0;
+      endcase
+    end
+  end
+
+  // Write qualification
+  assign merged   = merge_bytes(read_value, wdata_q, strb_q);
+  assign do_write = access && write_q && mapped && !read_only;
+  assign trigger  = do_write && strb_q[0];
+
+  // Commit check on the shadow as it stands in the access cycle
+  always_comb begin
+    commit_result = CommitAccepted;
+    commit_refuse_chain = '0;
+    if (commit_pending) begin
+      commit_result = CommitPending;
+    end else begin
+      for (int unsigned ch = 0; ch < NumChains; ch++) begin
+        if (commit_result == CommitAccepted) begin
+          if (shadow_q.chain[ch].enable && (shadow_q.chain[ch].cfr.stages != '0) &&
+              !pulse_valid_q[ch][shadow_q.chain[ch].cfr.pulse_bank]) begin
+            commit_result = CommitPulseInvalid;
+            commit_refuse_chain = ChainIdxW'(ch);
+          end else if (shadow_q.chain[ch].enable && !shadow_q.chain[ch].dpd.bypass &&
+                       !lut_valid_q[ch][shadow_q.chain[ch].dpd.lut_bank]) begin
+            commit_result = CommitLutInvalid;
+            commit_refuse_chain = ChainIdxW'(ch);
+          end
+        end
+      end
+    end
+  end
+
+  assign commit_write = in_global && (word == WordCommit) && write_q && strb_q[0] && wdata_q[0];
+  assign take = access && commit_write && (commit_result == CommitAccepted);
+
+  // Import check
+  assign import_target = mtp_import_target_e'(wdata_q[1:0]);
+  assign import_chain = wdata_q[5:4];
+  assign import_bank = wdata_q[6];
+
+  always_comb begin
+    import_result = ImportAccepted;
+    if (!(import_target inside {ImportPulse, ImportLut, ImportCoef}) || !chain_mapped(
+            import_chain
+        )) begin
+      import_result = ImportBadTarget;
+    end else if (imp_busy_q) begin
+      import_result = ImportInFlight;
+    end else if (((import_target == ImportPulse) &&
+                  bank_use.pulse_selected[import_chain][import_bank]) ||
+                 ((import_target == ImportLut) &&
+                  bank_use.lut_selected[import_chain][import_bank])) begin
+      import_result = ImportSelected;
+    end
+  end
+
+  assign import_write = in_command && (word == WordImpStart) && write_q && strb_q[0];
+  assign import_accept = access && import_write && (import_result == ImportAccepted);
+
+  // Error response, driven from registered request copies and state
+  assign pslverr = sel_q && (!mapped || (write_q && read_only) ||
+                             (commit_write && (commit_result != CommitAccepted)) ||
+                             (import_write && (import_result != ImportAccepted)));
+  assign prdata = read_value;
+
+  // Shadow registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= CfgReset;
+    end else if (do_write && in_chain) begin
+      shadow_q.chain[block_chain] <= chain_write(shadow_q.chain[block_chain], word, merged);
+    end else if (do_write && in_shared) begin
+      {shadow_q.obs, shadow_q.adapt, shadow_q.arb} <=
+          shared_write({shadow_q.obs, shadow_q.adapt, shadow_q.arb}, word, merged);
+    end
+  end
+
+  // Commit result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_reason_q <= CommitAccepted;
+      commit_chain_q  <= '0;
+    end else if (access && commit_write) begin
+      commit_reason_q <= commit_result;
+      commit_chain_q  <= commit_refuse_chain;
+    end
+  end
+
+  // Import tracking and bank validity
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_valid_q <= '0;
+      lut_valid_q   <= '0;
+      imp_busy_q    <= 1'b0;
+      imp_target_q  <= ImportPulse;
+      imp_chain_q   <= '0;
+      imp_bank_q    <= 1'b0;
+      imp_reason_q  <= ImportAccepted;
+      imp_refused_q <= 1'b0;
+    end else begin
+      if (access && import_write) imp_reason_q <= import_result;
+
+      if (access && import_write && (import_result != ImportAccepted)) begin
+        imp_refused_q <= 1'b1;
+      end else if (do_write && in_command && (word == WordImpStatus) && strb_q[1] && wdata_q[8]) begin
+        imp_refused_q <= 1'b0;
+      end
+
+      if (import_accept) begin
+        imp_busy_q   <= 1'b1;
+        imp_target_q <= import_target;
+        imp_chain_q  <= import_chain;
+        imp_bank_q   <= import_bank;
+        if (import_target == ImportPulse) pulse_valid_q[import_chain][import_bank] <= 1'b0;
+        if (import_target == ImportLut) lut_valid_q[import_chain][import_bank] <= 1'b0;
+      end else if (imp_busy_q && (cmd_status.imp_done || cmd_status.imp_error)) begin
+        imp_busy_q <= 1'b0;
+        if (cmd_status.imp_done && !cmd_status.imp_error) begin
+          if (imp_target_q == ImportPulse) pulse_valid_q[imp_chain_q][imp_bank_q] <= 1'b1;
+          if (imp_target_q == ImportLut) lut_valid_q[imp_chain_q][imp_bank_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Host addresses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_addr_q <= '0;
+      imp_addr_q <= '0;
+    end else if (do_write && in_command) begin
+      case (word)
+        WordExpAddrLo: exp_addr_q[31:0] <= merged;
+        WordExpAddrHi: exp_addr_q[AxiAddrW-1:32] <= merged[AxiAddrW-33:0];
+        WordImpAddrLo: imp_addr_q[31:0] <= merged;
+        WordImpAddrHi: imp_addr_q[AxiAddrW-1:32] <= merged[AxiAddrW-33:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Command pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_q <= '0;
+    end else begin
+      cmd_q.cap_start    <= 1'b0;
+      cmd_q.slot_release <= 1'b0;
+      cmd_q.exp_start    <= 1'b0;
+      cmd_q.imp_start    <= import_accept;
+      if (trigger && in_command && (word == WordCapStart)) begin
+        cmd_q.cap_start <= 1'b1;
+        cmd_q.cap_chain <= wdata_q[ChainIdxW-1:0];
+      end
+      if (trigger && in_command && (word == WordSlotRelease)) begin
+        cmd_q.slot_release     <= 1'b1;
+        cmd_q.slot_release_idx <= wdata_q[CapSlotW-1:0];
+      end
+      if (trigger && in_command && (word == WordExpStart)) begin
+        cmd_q.exp_start <= 1'b1;
+        cmd_q.exp_slot  <= wdata_q[CapSlotW-1:0];
+        cmd_q.exp_ref   <= wdata_q[4];
+        cmd_q.exp_fb    <= wdata_q[5];
+        cmd_q.exp_addr  <= exp_addr_q;
+      end
+      if (import_accept) begin
+        cmd_q.imp_target <= import_target;
+        cmd_q.imp_chain  <= import_chain;
+        cmd_q.imp_bank   <= import_bank;
+        cmd_q.imp_addr   <= imp_addr_q;
+      end
+    end
+  end
+
+  assign cmd = cmd_q;
+
+  // Outcome of the last capture
+  assign cap_outcome = cmd_status.cap_done || cmd_status.cap_fail || cmd_status.cap_discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_done_q      <= 1'b0;
+      cap_fail_q      <= 1'b0;
+      cap_discard_q   <= 1'b0;
+      cap_flat_q      <= 1'b0;
+      cap_slot_q      <= '0;
+      cap_sat_q       <= '0;
+      cap_drop_q      <= '0;
+      cap_ref_power_q <= '0;
+      cap_fb_power_q  <= '0;
+    end else if (cap_outcome) begin
+      cap_done_q      <= cmd_status.cap_done;
+      cap_fail_q      <= cmd_status.cap_fail;
+      cap_discard_q   <= cmd_status.cap_discard;
+      cap_flat_q      <= cmd_status.cap_flat;
+      cap_slot_q      <= cmd_status.cap_slot;
+      cap_sat_q       <= cmd_status.cap_sat_count;
+      cap_drop_q      <= cmd_status.cap_drop_count;
+      cap_ref_power_q <= cmd_status.cap_ref_power;
+      cap_fb_power_q  <= cmd_status.cap_fb_power;
+    end
+  end
+
+  mtp_cfg_commit #(
+      .NumChains(NumChains)
+  ) u_commit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .take        (take),
+      .snapshot    (shadow_q),
+      .cfg         (cfg),
+      .strobe      (strobe),
+      .marker      (marker),
+      .pending     (commit_pending),
+      .busy        (commit_busy),
+      .strobe_count(strobe_count),
+      .stamp       (commit_stamp),
+      .bank_use    (bank_use)
+  );
+
+  mtp_cfg_events #(
+      .NumChains(NumChains)
+  ) u_events (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .events          (events),
+      .cap_done        (cmd_status.cap_done),
+      .cap_fail        (cmd_status.cap_fail),
+      .exp_done        (cmd_status.exp_done),
+      .exp_error       (cmd_status.exp_error),
+      .imp_done        (cmd_status.imp_done),
+      .imp_error       (cmd_status.imp_error),
+      .clear           (trigger && in_event),
+      .clear_chain     (event_chain),
+      .clear_index     (event_index),
+      .irq_status_write(do_write && in_global && (word == WordIrqStatus)),
+      .irq_enable_write(do_write && in_global && (word == WordIrqEnable)),
+      .irq_wdata       (wdata_q),
+      .irq_strb        (strb_q),
+      .read_chain      (event_chain),
+      .read_index      (event_index),
+      .read_count      (event_count),
+      .irq_raw         (irq_raw),
+      .irq_enable      (irq_enable),
+      .irq             (irq)
+  );
+
+`ifndef SYNTHESIS
+  a_setup_first :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> sel_q);
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access |-> ((paddr == addr_q) && (pwrite == write_q) &&
+                           (!pwrite || ((pwdata == wdata_q) && (pstrb == strb_q)))));
+
+  // Every access is allowed, so pprot is only checked for stability
+  a_prot_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $stable(pprot));
+
+  a_start_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cmd.cap_start || cmd.slot_release || cmd.exp_start || cmd.imp_start) |=>
+      !(cmd.cap_start || cmd.slot_release || cmd.exp_start || cmd.imp_start));
+
+  a_import_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.imp_start |-> imp_busy_q);
+
+  // A bank being imported is never read by the committed or pending configuration
+  for (genvar ch = 0; ch < NumChains; ch++) begin : g_bank_check
+    a_pulse_not_in_use :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (imp_busy_q && (imp_target_q == ImportPulse) && (imp_chain_q == ch)) |->
+        !(cfg.chain[ch].enable && (cfg.chain[ch].cfr.stages != '0) &&
+          (cfg.chain[ch].cfr.pulse_bank == imp_bank_q)));
+
+    a_lut_not_in_use :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (imp_busy_q && (imp_target_q == ImportLut) && (imp_chain_q == ch)) |->
+        !(cfg.chain[ch].enable && !cfg.chain[ch].dpd.bypass &&
+          (cfg.chain[ch].dpd.lut_bank == imp_bank_q)));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,144 @@
+// A modulo-3 phase counter started by reset gives the carrier strobe, and a 32-bit
+// counter numbers the strobes. An accepted commit parks the shadow snapshot in the
+// pending struct, which moves into cfg on the next strobe with no marker in flight.
+// That strobe carries the marker, which then stays in flight for LatTotal + 8 clocks.
+module mtp_cfg_commit
+  import mtp_pkg::*;
+#(
+    parameter int unsigned NumChains = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     take,
+    input mtp_cfg_t snapshot,
+
+    output mtp_cfg_t             cfg,
+    output logic                 strobe,
+    output logic                 marker,
+    output logic                 pending,
+    output logic                 busy,
+    output logic          [31:0] strobe_count,
+    output logic          [31:0] stamp,
+    output mtp_bank_use_t        bank_use
+);
+
+  localparam int unsigned StrobePeriod = 3;
+  localparam int unsigned PhaseW = 2;
+  localparam logic [PhaseW-1:0] PhaseStrobe = '0;
+  localparam logic [PhaseW-1:0] PhaseLast = PhaseW'(StrobePeriod - 1);
+
+  // The launch cycle counts, so a marker keeps the counter busy for LatTotal + 9 clocks
+  localparam int unsigned FlightClocks = LatTotal + 9;
+  localparam int unsigned FlightW = $clog2(FlightClocks + 1);
+  localparam logic [FlightW-1:0] FlightLast = FlightW'(1'b1);
+
+  logic [PhaseW-1:0] phase_q;
+  logic [31:0] strobe_count_q;
+  logic [31:0] stamp_q;
+  logic [FlightW-1:0] flight_q;
+  logic marker_q;
+  logic pending_q;
+  mtp_cfg_t pending_cfg_q;
+  mtp_cfg_t cfg_q;
+  logic [MaxChains-1:0] draining_pulse_q;
+  logic [MaxChains-1:0] draining_lut_q;
+  logic launch;
+
+  // Strobe phase and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q        <= PhaseStrobe;
+      strobe_count_q <= '0;
+    end else begin
+      phase_q        <= (phase_q == PhaseLast) ? PhaseStrobe : phase_q + 1'b1;
+      strobe_count_q <= strobe_count_q + 32'(phase_q == PhaseStrobe);
+    end
+  end
+
+  // Launch decided one clock ahead, so cfg is already new when marker is high
+  assign launch = pending_q && (phase_q == PhaseLast) && (flight_q <= FlightLast);
+
+  // Pending struct, contents without reset
+  always_ff @(posedge clk) begin
+    if (take) pending_cfg_q <= snapshot;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (take) begin
+      pending_q <= 1'b1;
+    end else if (launch) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  // Committed struct and marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q            <= mtp_cfg_reg_pkg::CfgReset;
+      marker_q         <= 1'b0;
+      flight_q         <= '0;
+      stamp_q          <= '0;
+      draining_pulse_q <= '0;
+      draining_lut_q   <= '0;
+    end else begin
+      marker_q <= launch;
+      if (launch) begin
+        cfg_q    <= pending_cfg_q;
+        flight_q <= FlightW'(FlightClocks);
+        stamp_q  <= strobe_count_q;
+        for (int unsigned ch = 0; ch < MaxChains; ch++) begin
+          draining_pulse_q[ch] <= cfg_q.chain[ch].cfr.pulse_bank;
+          draining_lut_q[ch]   <= cfg_q.chain[ch].dpd.lut_bank;
+        end
+      end else if (flight_q != '0) begin
+        flight_q <= flight_q - 1'b1;
+      end
+    end
+  end
+
+  // Bank use of the mapped chains
+  always_comb begin
+    bank_use = '0;
+    for (int unsigned ch = 0; ch < NumChains; ch++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        bank_use.pulse_selected[ch][b] =
+            (cfg_q.chain[ch].cfr.pulse_bank == 1'(b)) ||
+            (pending_q && (pending_cfg_q.chain[ch].cfr.pulse_bank == 1'(b)));
+        bank_use.lut_selected[ch][b] =
+            (cfg_q.chain[ch].dpd.lut_bank == 1'(b)) ||
+            (pending_q && (pending_cfg_q.chain[ch].dpd.lut_bank == 1'(b)));
+        bank_use.pulse_draining[ch][b] = busy && (draining_pulse_q[ch] == 1'(b));
+        bank_use.lut_draining[ch][b] = busy && (draining_lut_q[ch] == 1'(b));
+      end
+    end
+  end
+
+  assign cfg = cfg_q;
+  assign strobe = (phase_q == PhaseStrobe);
+  assign marker = marker_q;
+  assign pending = pending_q;
+  assign busy = (flight_q != '0);
+  assign strobe_count = strobe_count_q;
+  assign stamp = stamp_q;
+
+`ifndef SYNTHESIS
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_q <= PhaseLast);
+
+  a_marker_on_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) marker |-> strobe);
+
+  a_marker_after_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) marker |-> $past(flight_q <= FlightLast));
+
+  a_cfg_changes_on_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) !marker |-> $stable(cfg));
+
+  a_take_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !pending_q);
+`endif
+
+endmodule
