@@ -1,5 +1,6 @@
 """Build and run one cocotb testbench on Verilator."""
 
+import fcntl
 import os
 from pathlib import Path
 
@@ -42,11 +43,15 @@ def run(
     """Compile with assertions on and random initial state, run, fail on any failed test."""
     build_dir = BUILD / build_name
     runner = get_runner("verilator")
+    build_dir.mkdir(parents=True, exist_ok=True)
     try:
-        build(runner, sources, toplevel, parameters, build_dir, defines)
+        # Tests that share a build folder may run in parallel, so one builds while the others wait.
+        with open(build_dir / ".lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            build(runner, sources, toplevel, parameters, build_dir, defines)
     except BaseException:
         # The mutation runner tells a build failure from a caught fault by this line.
-        print("MTP_BUILD_ERROR")
+        print("MTP_BUILD_" + "FAILED")
         raise
     results = runner.test(
         test_module=test_module,
@@ -57,7 +62,7 @@ def run(
         test_dir=test_dir or Path(test_module_dir(test_module)),
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=extra_env or {},
-        results_xml=str(build_dir / f"results_{test_module}.xml"),
+        results_xml=str(build_dir / f"results_{test_module}_{os.getpid()}.xml"),
     )
     total, failed = get_results(results)
     assert total > 0, "no cocotb test ran"

@@ -33,5 +33,9 @@ obs/mtp_obs.sv
 cap/mtp_cap_arb.sv
 cap/mtp_cap_slots.sv
 cap/mtp_cap.sv
+dma/mtp_dma_burst.sv
+dma/mtp_dma_export.sv
+dma/mtp_dma_import.sv
+dma/mtp_dma.sv
 top/mtp_chain.sv
 top/mtp_dfe.sv

@@ -160,7 +160,7 @@ def run_one(row, python):
         return row["id"], "timeout"
     log = result.stdout + result.stderr
     (work / "pytest.log").write_text(log)
-    if "MTP_BUILD_ERROR" in log:
+    if "MTP_BUILD_FAILED" in log:
         return row["id"], "build error"
     if result.returncode == 1:
         return row["id"], "killed"

@@ -85,6 +85,7 @@ module mtp_cfg
   logic imp_bank_q;
   import_result_e imp_reason_q;
   logic imp_refused_q;
+  logic exp_refused_q;
   logic [AxiAddrW-1:0] exp_addr_q;
   logic [AxiAddrW-1:0] imp_addr_q;
   mtp_cmd_t cmd_q;
@@ -258,6 +259,7 @@ module mtp_cfg
         end
         WordExpStatus: begin
           read_value[0] = cmd_status.exp_busy;
+          read_value[1] = exp_refused_q;
           read_only     = 1'b1;
         end
         WordImpStatus: begin
@@ -351,6 +353,17 @@ module mtp_cfg
     end else if (access && commit_write) begin
       commit_reason_q <= commit_result;
       commit_chain_q  <= commit_refuse_chain;
+    end
+  end
+
+  // Export refusal, held until the next export start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_refused_q <= 1'b0;
+    end else if (cmd.exp_start) begin
+      exp_refused_q <= 1'b0;
+    end else if (cmd_status.exp_error) begin
+      exp_refused_q <= cmd_status.exp_refused;
     end
   end
 

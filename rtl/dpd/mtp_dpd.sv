@@ -184,17 +184,8 @@ module mtp_dpd
   );
 
   // LUT write port
-  logic active_q;
   logic [1:0] bank_busy;
   logic wr_fire;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
 
   // Bank of every pair up to the output
   logic [LatDpd:1] bank_pipe_q;
@@ -221,7 +212,8 @@ module mtp_dpd
     end
   end
 
-  assign lut_wr_ready = active_q && !bank_busy[lut_wr.bank];
+  // The port takes nothing in reset, and from the first clock after it any free bank
+  assign lut_wr_ready = rst_n && !bank_busy[lut_wr.bank];
   assign wr_fire = lut_wr_valid && lut_wr_ready;
 
   // The accepted write is registered to keep the port off the LUT enable
@@ -440,7 +432,7 @@ module mtp_dpd
   end
 
   a_no_write_in_reset :
-  assert property (@(posedge clk) !active_q |-> !lut_wr_ready);
+  assert property (@(posedge clk) !rst_n |-> !lut_wr_ready);
 
   a_marker_latency :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -319,6 +319,7 @@ package mtp_pkg;
     logic                 exp_busy;
     logic                 exp_done;
     logic                 exp_error;
+    logic                 exp_refused;
     logic                 imp_busy;
     logic                 imp_done;
     logic                 imp_error;

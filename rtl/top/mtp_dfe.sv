@@ -301,52 +301,76 @@ module mtp_dfe
   assign adapt_req_valid = 1'b0;
   assign adapt_req = '0;
 
+  // AXI4 manager: capture export and table import
+  mtp_dma #(
+    .NumChains(NumChains)
+  ) u_dma (
+    .clk              (clk),
+    .rst_n            (rst_sync_n),
+    .m_axi_awid       (m_axi_awid),
+    .m_axi_awaddr     (m_axi_awaddr),
+    .m_axi_awlen      (m_axi_awlen),
+    .m_axi_awsize     (m_axi_awsize),
+    .m_axi_awburst    (m_axi_awburst),
+    .m_axi_awcache    (m_axi_awcache),
+    .m_axi_awprot     (m_axi_awprot),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_wdata      (m_axi_wdata),
+    .m_axi_wstrb      (m_axi_wstrb),
+    .m_axi_wlast      (m_axi_wlast),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wready     (m_axi_wready),
+    .m_axi_bid        (m_axi_bid),
+    .m_axi_bresp      (m_axi_bresp),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .m_axi_arid       (m_axi_arid),
+    .m_axi_araddr     (m_axi_araddr),
+    .m_axi_arlen      (m_axi_arlen),
+    .m_axi_arsize     (m_axi_arsize),
+    .m_axi_arburst    (m_axi_arburst),
+    .m_axi_arcache    (m_axi_arcache),
+    .m_axi_arprot     (m_axi_arprot),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .m_axi_rid        (m_axi_rid),
+    .m_axi_rdata      (m_axi_rdata),
+    .m_axi_rresp      (m_axi_rresp),
+    .m_axi_rlast      (m_axi_rlast),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rready     (m_axi_rready),
+    .cmd              (cmd),
+    .exp_busy         (cmd_status.exp_busy),
+    .exp_done         (cmd_status.exp_done),
+    .exp_error        (cmd_status.exp_error),
+    .exp_refused      (cmd_status.exp_refused),
+    .imp_busy         (cmd_status.imp_busy),
+    .imp_done         (cmd_status.imp_done),
+    .imp_error        (cmd_status.imp_error),
+    .eff_len          (eff_len),
+    .exp_req_valid    (exp_req_valid),
+    .exp_req_ready    (exp_req_ready),
+    .exp_req          (exp_req),
+    .exp_rsp_valid    (exp_rsp_valid),
+    .exp_rsp          (exp_rsp),
+    .exp_acquire_valid(exp_acquire_valid),
+    .exp_acquire_slot (exp_acquire_slot),
+    .exp_acquire_ok   (exp_acquire_ok),
+    .exp_release_valid(exp_release_valid),
+    .exp_release_slot (exp_release_slot),
+    .lut_wr_valid     (lut_wr_valid),
+    .lut_wr_ready     (lut_wr_ready),
+    .lut_wr           (lut_wr)
+  );
+
   // Inputs of units that have not landed
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{adapt_req_ready, adapt_rsp_valid, adapt_rsp, exp_req_ready, exp_rsp_valid,
-                           exp_rsp, exp_acquire_ok, m_axi_awready, m_axi_wready, m_axi_bid, m_axi_bresp,
-                           m_axi_bvalid, m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp,
-                           m_axi_rlast, m_axi_rvalid, pa_fault, lut_wr_ready, cfg, cmd, bank_use};
+  assign unused_inputs = ^{adapt_req_ready, adapt_rsp_valid, adapt_rsp, pa_fault, cfg, bank_use};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Idle values of outputs whose units have not landed
-  assign lut_wr_valid = '0;
-  assign lut_wr = '0;
-  assign exp_req_valid = 1'b0;
-  assign exp_req = '0;
-  assign exp_acquire_valid = 1'b0;
-  assign exp_acquire_slot = '0;
-  assign exp_release_valid = 1'b0;
-  assign exp_release_slot = '0;
-  assign cmd_status.exp_busy = 1'b0;
-  assign cmd_status.exp_done = 1'b0;
-  assign cmd_status.exp_error = 1'b0;
-  assign cmd_status.imp_busy = 1'b0;
-  assign cmd_status.imp_done = 1'b0;
-  assign cmd_status.imp_error = 1'b0;
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot = '0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b0;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arcache = '0;
-  assign m_axi_arprot = '0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b0;
   assign pa_en = '0;
   assign pa_ramp = '0;
 

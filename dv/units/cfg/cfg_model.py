@@ -126,6 +126,7 @@ class CfgModel:
         self.imp_job = (0, 0, 0)
         self.imp_reason = 0
         self.imp_refused = False
+        self.exp_refused = False
         self.counts = [[0] * EVENTS_PER_CHAIN for _ in range(MAX_CHAINS)]
         self.irq_raw = 0
         self.cap = {
@@ -383,7 +384,7 @@ class CfgModel:
         if name == "CAP_FB_POWER_HI":
             return self.cap["fb_power"] >> 32, False
         if name == "EXP_STATUS":
-            return status["exp_busy"], False
+            return status["exp_busy"] | (int(self.exp_refused) << 1), False
         if name == "IMP_STATUS":
             return int(self.imp_busy) | (self.imp_reason << 4) | (int(self.imp_refused) << 8), False
         if name.startswith("EVT_"):
@@ -438,6 +439,7 @@ class CfgModel:
             self.cycle = 0
         nxt_cycle = self.cycle + 1
         cmd = dict(self.cmd)
+        exp_start_now = self.cmd["exp_start"]
         for start in ["cap_start", "slot_release", "exp_start", "imp_start"]:
             cmd[start] = 0
         words = dict(self.words)
@@ -591,6 +593,10 @@ class CfgModel:
         self.commit_reason, self.commit_chain = commit_reason, commit_chain
         self.imp_busy, self.imp_job = imp_busy, imp_job
         self.imp_reason, self.imp_refused = imp_reason, imp_refused
+        if exp_start_now:
+            self.exp_refused = False
+        elif status["exp_error"]:
+            self.exp_refused = bool(status.get("exp_refused", 0))
         self.pulse_valid, self.lut_valid = pulse_valid, lut_valid
         self.counts = counts
         self.irq_raw = irq_raw

@@ -33,6 +33,7 @@ STATUS_FIELDS = [
     ("exp_busy", 1),
     ("exp_done", 1),
     ("exp_error", 1),
+    ("exp_refused", 1),
     ("imp_busy", 1),
     ("imp_done", 1),
     ("imp_error", 1),
