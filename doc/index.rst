@@ -11,6 +11,8 @@ Metope-DFE
    spec/common
    spec/cfg
    spec/capture
+   spec/observation
+   spec/dma
    spec/adaptation
    verification
    test_plan

@@ -98,7 +98,7 @@ the first cycle out of reset. That cycle is strobe 0 of the carrier strobe.
 While the block is in reset, no port accepts or starts a transfer. Every ``car_tready`` is
 low, ``pready`` is low so an APB transfer waits, ``dac_valid`` and ``pa_en`` are low, the AXI
 manager drives no ``awvalid``, ``wvalid`` or ``arvalid``, and ``irq`` is low. An APB transfer
-that is waiting when the reset ends completes in the first cycle out of reset.
+that is waiting when the reset ends completes in the second cycle out of reset.
 
 After reset every chain and carrier is disabled, the predistorter is in bypass and the
 register values are those of :doc:`registers`. The LUT and pulse bank contents are unknown
@@ -126,14 +126,21 @@ samples exactly. A disabled chain drives zero with ``dac_valid`` low.
 Feedback and observation select
 -------------------------------
 
-The observation path is not built in the current release. ``fb_data`` and ``fb_valid`` are
-ignored and ``obs_sel`` is held at zero.
+``obs_sel`` names the chain whose feedback the observation receiver should deliver. It
+changes only when software starts a capture of another chain, and the feedback is then
+ignored for the configured settle time. ``fb_data`` carries two 14-bit samples per clock,
+and a clock with ``fb_valid`` low is a dropped pair. :doc:`spec/observation` gives the
+capture sequence, the DC removal, the marks written for dropped and saturated samples, and
+the screening.
 
 APB4
 ----
 
-The subordinate completes every transfer in its access phase with no wait states once the
-block is out of reset. ``pslverr`` is raised, and the transfer has no effect, for:
+The subordinate completes every transfer in its access phase with no wait states from the
+second cycle out of reset on. ``pready`` is low in reset and in the first cycle out of
+reset, so a transfer whose access phase falls in that cycle gets one wait state.
+:doc:`spec/cfg` gives the exact timing. ``pslverr`` is raised, and the transfer has no
+effect, for:
 
 * an address that is not mapped, including the registers of chains at or above
   ``NumChains``;
@@ -142,15 +149,19 @@ block is out of reset. ``pslverr`` is raised, and the transfer has no effect, fo
 * a write to ``COMMIT`` whose snapshot selects an invalid pulse or LUT bank on an enabled
   chain;
 * an import start that is refused because its bank is selected by the committed or the
-  pending configuration.
+  pending configuration, or because another import is still running.
 
 Reads have no side effects. Write-only fields read as zero.
 
 AXI4 manager
 ------------
 
-The AXI4 manager is not built in the current release. It drives no valid on any channel and
-holds every ready low, and the capture export and table import commands have no effect.
+The manager writes capture exports with ID 0 and reads table imports with ID 1, in INCR
+bursts of 16-byte beats that never cross a 4 KB boundary. ``awcache`` and ``arcache`` are
+``4'b0011`` and the protection bits are zero. An error response aborts its transfer, sets
+the error status and raises the interrupt. :doc:`spec/dma` gives the host memory layout, the
+burst split, the outstanding limits and the error handling. In this release only the LUT
+import target is built.
 
 PA control
 ----------
@@ -186,3 +197,13 @@ case.
    * - an import and a bank still draining
      - an import into a bank that only the previous configuration still uses is accepted,
        and its writes wait until no sample in flight uses the bank.
+   * - a capture and an export on one slot
+     - a capture writes only into a free slot, and an export takes only a slot that is held
+       after its capture ended. An export of a free slot or of a slot still being captured
+       is refused with no traffic (``EXP_STATUS.REFUSED``).
+   * - a capture-length change and owned slots
+     - the new length takes effect only in a cycle when every slot is free, so no capture
+       writes words that a slot of the old length still owns.
+   * - the four requesters of the capture memory
+     - one word per clock. A writer near full is served first, then the window budgets and
+       the weighted round robin decide, as :doc:`spec/capture` gives cycle by cycle.

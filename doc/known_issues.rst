@@ -1,0 +1,52 @@
+Known issues
+============
+
+This list holds every feature that is not built yet, every target that is not met or not
+measured yet, and every test that fails. Each line gives the reason.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - state
+   * - CFR peak engine, pulse generators and hard clipper
+     - The CFR passes samples through its full fixed depth unchanged. The stage count,
+       thresholds, windows and clipper settings are held but have no effect, and the miss and
+       clip events never fire.
+   * - CFR pulse store and pulse import
+     - Not built. An import to the pulse target ends at once with an import error, and the
+       pulse banks stay invalid, so a commit with CFR stages enabled is refused.
+   * - Output power detectors, gain ramp and PA protection
+     - Not built. ``pa_en`` is low, ``pa_ramp`` is zero and ``pa_fault`` is ignored.
+   * - Time alignment, adaptation engine and coefficient manager
+     - Not built. The adaptation reader port of the capture memory is tied idle, the
+       coefficient import target ends with an import error, and the rules that the second
+       review settled for them are only in the specification.
+   * - Adaptation job scheduler
+     - Not built. Captures start only from software.
+   * - SymbiYosys proofs of bank atomicity and of the arbiter at top level
+     - Not run in CI yet. The capture memory's own test runs one bounded-free (PDR) proof of
+       the arbiter's levels and deadline.
+   * - Coverage, formal and layout targets (``make coverage``, ``make formal``, ``make pnr``,
+       ``make synth``)
+     - Not written yet. They join once every unit runs at the top level.
+
+Targets not measured yet
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - state
+   * - CFR: 7.0 dB PAR at 0.01% CCDF with at most 3% EVM
+     - Not measurable without the peak engine.
+   * - Predistortion: 45 dBc ACLR within three adaptation cycles
+     - Not measurable without adaptation.
+   * - Robustness: no committed update worsens NMSE by more than 1 dB
+     - Not measurable without adaptation.

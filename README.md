@@ -1,0 +1,81 @@
+# Metope-DFE
+
+Metope-DFE is a four-chain transmit digital front end for 5G NR radio units, written in
+SystemVerilog for one 368.64 MHz clock. Each chain takes two carriers at 122.88 Msps,
+upconverts and sums them, passes them through the crest-reduction delay path, interpolates to
+737.28 Msps, predistorts with a double-buffered LUT actuator and drives its DAC port with two
+samples per clock. One observation path captures the reference and feedback of one chain at a
+time into a shared capture memory, which software exports over AXI4.
+
+```
+ carrier AXIS x2 --> DUC --> CFR delay path --> HB x2 --> DPD --> OUT --> DAC port
+ (per chain)          ^          ^                |        ^ LUT    |
+                      |          |                |ref     |        |
+ APB --> CFG ---------+----------+----------------+--------+--------+
+          | commands, irq                         v        | LUT import
+ feedback --> OBS (switch, DC, screen) --> writers --> CAPTURE MEMORY + ARBITER
+                                                              |
+                                              AXI4 manager (export, import)
+```
+
+## Status
+
+This release builds the transmit path, the register file and capture with export and LUT
+import. The peak-cancellation engine, the pulse store, the PA protection, time alignment,
+the adaptation engine and the coefficient manager are not built yet. `doc/known_issues.rst`
+lists what is missing and every test that fails.
+
+Working now:
+
+- APB4 register file with shadow, pending and committed configuration, commit at a carrier
+  strobe with a marker that travels with the samples, PSLVERR on unmapped, read-only and
+  refused accesses, event counters and interrupts.
+- Two carriers per chain: polyphase interpolation by three with four bandwidth classes, 32-bit
+  NCO, mixer, gain and sum, with underflow insertion and counting.
+- CFR main path with the full fixed depth of three stages and the clipper (no cancellation).
+- Half-band interpolation by two and the eight-branch LUT predistorter with linear
+  interpolation, double-buffered banks and bypass.
+- Output gain with saturation, DAC valid and a fixed latency of 688 clocks in every mode.
+- Observation select with settle time, DC removal, capture writers, screening and
+  drop/saturation marks.
+- Capture memory of 2,048 words of 256 bits with slots, and an arbiter with a deadline stage,
+  a windowed bandwidth regulator and a weighted round robin.
+- AXI4 manager: capture export in INCR bursts that never cross 4 KB, and LUT import.
+
+## Layout
+
+| folder | content |
+|---|---|
+| `rtl/` | the RTL, one folder per unit, with `mtp_dfe.f` (four chains) and `mtp_dfe_1ch.f` (one chain) |
+| `dv/` | cocotb testbenches, the Python reference model (`dv/model`), the harness (`dv/harness`) and the mutant table |
+| `doc/` | specification in reStructuredText, starting at `doc/index.rst` |
+| `sw/` | register description and the generated C header `sw/include/mtp_dfe_regs.h` |
+| `syn/` | elaboration checks |
+| `scripts/` | table and register generators, mutant runner |
+
+## Build and test
+
+The tools are Verilator 5, slang, Yosys with `read_slang`, and Python 3.11 with the packages
+in `dv/requirements.txt`. The ASAP7 platform of the OpenROAD flow must be at `$FLOW_HOME` for
+the macro views used by `make elab`.
+
+| command | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make test` | every cocotb and model test under `dv/` through pytest |
+| `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
+| `.ci/run` | installs the Python packages into a virtual environment and runs lint, elab, test and the mutants, ending with a count line |
+
+The test command of CI is `bash .ci/run`.
+
+## Measured results
+
+Figures below were measured by the named make target on the current RTL.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| DUC image rejection, worst class | >= 60 dB | 71.4 dB (class 3) | `make test` (dv/units/duc) |
+| DUC passband ripple, worst class | <= 0.1 dB | 0.041 dB (class 3) | `make test` (dv/units/duc) |
+| NCO spurs | <= -80 dBc | -98.0 dBc | `make test` (dv/units/duc) |
+| carrier-to-DAC latency | fixed in every mode | 688 clocks | `make test` |
+| export share per window | within 2% of the window | exactly the budget in 97 windows | `make test` (dv/units/cap_arb) |
