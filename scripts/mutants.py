@@ -134,6 +134,13 @@ def draw(unit, share, test):
     write_table(rows)
 
 
+def locate(lines, index, old, reach=60):
+    """The drawn line, or the nearest line with the same text if edits above it moved it."""
+    matches = [number for number, text in enumerate(lines) if text.strip() == old]
+    near = [number for number in matches if abs(number - index) <= reach]
+    return min(near, key=lambda number: abs(number - index)) if near else None
+
+
 def run_one(row, python):
     work = ROOT / "build" / "mutants" / row["id"]
     if work.exists():
@@ -141,8 +148,8 @@ def run_one(row, python):
     shutil.copytree(ROOT / "rtl", work / "rtl")
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
         return row["id"], "gone"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
@@ -169,8 +176,8 @@ def run_one(row, python):
     return row["id"], f"error {result.returncode}"
 
 
-def run(jobs):
-    rows = read_table()
+def run(jobs, only=None):
+    rows = [row for row in read_table() if not only or row["id"] in only]
     RESULTS.parent.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, sys.executable), rows))
@@ -211,12 +218,13 @@ def main():
     run_parser = sub.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--ci", action="store_true", help="use every core")
     run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("ids", nargs="*", help="run only these rows")
     sub.add_parser("count", help="print killed and failed counts")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.share, args.test)
     elif args.command == "run":
-        run(os.cpu_count() if args.ci else args.jobs)
+        run(os.cpu_count() if args.ci else args.jobs, args.ids)
     else:
         count()
 
