@@ -106,6 +106,13 @@ class Harness:
 
     async def start(self, reset_cycles=8):
         """Start the clock and the AXI memory, switch the feedback source off, and reset."""
+        # An asynchronous reset acts on its falling edge in simulation, and a random initial
+        # rst_n may already be low at time 0. Make the edge before the first clock, so every
+        # flop is in reset from the start, as a level-sensitive reset would be in silicon.
+        self.dut.rst_n.value = 1
+        await Timer(1, unit="ps")
+        self.dut.rst_n.value = 0
+        await Timer(1, unit="ps")
         self.start_clock()
         self.axi.start()
         await self.start_feedback(FeedbackMode.OFF)

@@ -36,7 +36,7 @@ module mtp_cfr_clip
   mtp_delay #(
       .data_t(mtp_iq_t),
       .Depth (Depth),
-      .Reset (1'b0)
+      .Reset (1'b1)
   ) u_delay (
       .clk  (clk),
       .rst_n(rst_n),

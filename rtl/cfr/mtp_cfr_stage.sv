@@ -110,8 +110,26 @@ module mtp_cfr_stage
       .marker_out(marker_out)
   );
 
+  // Fill after reset
+  // The RAM holds no samples from before reset, so the stage passes zeros until the
+  // first sample taken after reset reaches its output.
+  localparam int unsigned FillW = $clog2(Depth + 1);
+
+  logic [FillW-1:0] fill_q;
+  logic             filled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+    end else if (!filled) begin
+      fill_q <= fill_q + 1'b1;
+    end
+  end
+
+  assign filled = fill_q == FillW'(Depth);
+
   assign dout.marker = marker_out;
-  assign dout.s      = delayed_q;
+  assign dout.s      = filled ? delayed_q : '0;
 
   // Without the peak engine no peak is qualified, so none can miss a generator.
   assign miss_event  = 1'b0;

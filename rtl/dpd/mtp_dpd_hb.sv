@@ -40,7 +40,7 @@ module mtp_dpd_hb
   mtp_delay #(
       .data_t(mtp_iq_t),
       .Depth (PadDepth),
-      .Reset (1'b0)
+      .Reset (1'b1)
   ) u_pad (
       .clk  (clk),
       .rst_n(rst_n),
@@ -48,13 +48,19 @@ module mtp_dpd_hb
       .q    (padded)
   );
 
-  // Delay line, history_q[k] = s[n-k]
+  // Delay line, history_q[k] = s[n-k], zero after reset like the samples before it
   mtp_iq_t history_q[Span];
 
-  always_ff @(posedge clk) begin
-    history_q[0] <= padded;
-    for (int unsigned k = 1; k < Span; k++) begin
-      history_q[k] <= history_q[k-1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < Span; k++) begin
+        history_q[k] <= '0;
+      end
+    end else begin
+      history_q[0] <= padded;
+      for (int unsigned k = 1; k < Span; k++) begin
+        history_q[k] <= history_q[k-1];
+      end
     end
   end
 
@@ -156,9 +162,15 @@ module mtp_dpd_hb
 
   // Output
   assign pair.marker = marker_q[LatHb-1];
-  assign pair.p.s0.i = even_rail[0];
-  assign pair.p.s0.q = even_rail[1];
-  assign pair.p.s1 = odd_sample;
+  // The filter pipeline behind the delay line is not reset, so its output is held at zero
+  // until the zeros of the reset delay line have reached it.
+  logic flushed;
+
+  assign flushed = warm_count_q >= WarmW'(ComputeDepth);
+
+  assign pair.p.s0.i = flushed ? even_rail[0] : '0;
+  assign pair.p.s0.q = flushed ? even_rail[1] : '0;
+  assign pair.p.s1 = flushed ? odd_sample : '0;
   assign sat_event = warm && (|even_sat);
 
 `ifndef SYNTHESIS

@@ -105,6 +105,8 @@ class Bench:
         self.events = no_events()
         self.event_source = None
         self.levels = {name: 0 for name, _ in STATUS_FIELDS}
+        # The capture memory frees every slot in reset
+        self.levels["slot_free"] = 0xF
         self.pulses = {}
         self.queue = deque()
         self.current = None
