@@ -36,6 +36,9 @@ OPERATORS = [
     (r"(?<=\s)\+ 1\b", "+ 2"),
 ]
 
+# Rows that left the table because their line was deleted; their numbers are not reused
+RETIRED = ["16"]
+
 CONTROL = re.compile(
     r"\b(if|case|valid|ready|state|count|enable|marker|strobe|bank|pointer|ptr|busy|pending|"
     r"grant|request|urgent|blocked|credit|window|slot|owner|phase|start|done|error|last)\w*",
@@ -105,15 +108,16 @@ def shuf(items, count):
     return [items[int(index)] for index in picked]
 
 
-def draw(unit, share, test):
+def draw(unit, share, test, replace=False):
     rows = read_table()
-    if any(row["unit"] == unit for row in rows):
-        sys.exit(f"{unit} already has rows; later draws only add rows for new units")
+    if any(row["unit"] == unit for row in rows) and not replace:
+        sys.exit(f"{unit} already has rows; use --replace to draw for rows whose line is gone")
     lines = candidate_lines(unit)
     control = [line for line in lines if line[2] == "control"]
     data = [line for line in lines if line[2] == "data"]
     chosen = shuf(control, (share + 1) // 2) + shuf(data, share // 2)
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    used = [int(row["id"][1:]) for row in rows] + [int(text) for text in RETIRED]
+    next_id = 1 + max(used, default=0)
     for file, number, kind, text in chosen:
         pattern, replacement = operator_for(text)
         new = re.sub(pattern, replacement, text, count=1)
@@ -215,6 +219,9 @@ def main():
     draw_parser.add_argument("unit")
     draw_parser.add_argument("share", type=int)
     draw_parser.add_argument("test", help="pytest node that must catch them")
+    draw_parser.add_argument(
+        "--replace", action="store_true", help="add rows in place of rows whose line is gone"
+    )
     run_parser = sub.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--ci", action="store_true", help="use every core")
     run_parser.add_argument("--jobs", type=int, default=2)
@@ -222,7 +229,7 @@ def main():
     sub.add_parser("count", help="print killed and failed counts")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.unit, args.share, args.test)
+        draw(args.unit, args.share, args.test, args.replace)
     elif args.command == "run":
         run(os.cpu_count() if args.ci else args.jobs, args.ids)
     else:
