@@ -48,7 +48,7 @@ async def reset_value_check(dfe, regs, chains):
     return mismatches
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def register_reset_values(dut):
     """Every register of every chain reads its header reset value after reset."""
     dfe = Dfe(dut, seed=21)
@@ -63,7 +63,7 @@ async def register_reset_values(dut):
     expect(not mismatches, "reset values: " + "; ".join(mismatches))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def register_access_types(dut):
     """RW fields hold what is written, byte enables apply, RO writes fail, WO reads zero."""
     dfe = Dfe(dut, seed=22)
@@ -117,7 +117,7 @@ async def register_access_types(dut):
     expect(not problems, "; ".join(problems))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def unmapped_and_read_only_errors(dut):
     """Unmapped addresses and read-only registers answer pslverr and change nothing."""
     dfe = Dfe(dut, seed=23)
@@ -146,7 +146,7 @@ async def falling(dut, cycles=1):
         await FallingEdge(dut.clk)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def reset_mid_traffic(dut):
     """Reset during traffic, an APB read waiting across the release, then a clean restart."""
     dfe = Dfe(dut, seed=24)
@@ -228,7 +228,7 @@ async def reset_mid_traffic(dut):
     dut._log.info(f"after reset: first transfer at strobe {k0}, {compared} pairs bit-exact")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def apb_in_first_cycle_after_reset(dut):
     """An APB write whose setup phase is the first clock out of reset completes without wait."""
     dfe = Dfe(dut, seed=25)

@@ -58,7 +58,7 @@ def expected_strobes(samples, gaps):
     return values
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def streams_round_trip(dut):
     """Every carrier sample, with gaps, comes back at its DAC port in order."""
     harness = Harness(dut, seed=11)
@@ -113,7 +113,7 @@ async def streams_round_trip(dut):
                           port, len(i), int(gaps[1:].sum()), first)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def apb_driver(dut):
     """Access in the first clock out of reset, strobes, wait states, errors, timeout and PA pins."""
     harness = Harness(dut, seed=12)
@@ -190,7 +190,7 @@ def write_pattern(seed, length):
     return np.array(words, dtype="<u4")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def axi_memory_bursts(dut):
     """A write and a read burst under backpressure, SLVERR ranges and a reset in mid-burst."""
     harness = Harness(dut, seed=13)
@@ -251,7 +251,7 @@ BAD_BURSTS = [
 ]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def axi_protocol_checks(dut):
     """Each deliberately bad write burst from the stand-in makes the memory raise."""
     harness = Harness(dut, seed=14)
@@ -307,7 +307,7 @@ def loopback_model(dac, feedback_first, cycles, delay, gain_i, gain_q, shift, no
     return expected
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def feedback_loopback(dut):
     """Delay, complex gain, rounding shift, noise, clipping and drops of the loopback."""
     harness = Harness(dut, seed=15)
@@ -354,7 +354,7 @@ async def feedback_loopback(dut):
                   len(expected), dropped, clipped)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def feedback_file(dut):
     """File words play one per clock, once and in a loop, with their valid bits."""
     harness = Harness(dut, seed=16)
@@ -394,7 +394,7 @@ async def feedback_file(dut):
     await harness.start_feedback(FeedbackMode.OFF)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def reset_in_traffic(dut):
     """A reset mid-stream stops the players, shows in the record and lets streams restart."""
     harness = Harness(dut, seed=17)

@@ -92,7 +92,7 @@ async def check_event_counters(dfe, chain, model, label):
 
 # (a) one carrier, bypass and identity LUT
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def one_carrier_bypass(dut):
     """One 100 MHz NR carrier on chain 0 with the predistorter in bypass, bit-exact at the DAC."""
     dfe = Dfe(dut, seed=11)
@@ -103,7 +103,7 @@ async def one_carrier_bypass(dut):
     await check_event_counters(dfe, 0, results[0][0], "bypass")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def one_carrier_identity_lut(dut):
     """The same carrier through an identity LUT imported into bank 1 gives the bypass output."""
     dfe = Dfe(dut, seed=12)
@@ -166,18 +166,18 @@ async def four_chains(dut, seed, lut_mode):
         await check_event_counters(dfe, chain, model, f"seed {seed} chain {chain}")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def four_chains_random_seed1(dut):
     """Two carriers per chain on every chain, random classes, offsets and gains, bypass."""
     await four_chains(dut, 1, lut_mode=False)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def four_chains_random_seed2(dut):
     await four_chains(dut, 2, lut_mode=False)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def four_chains_random_lut(dut):
     """As above with random LUT banks, branches and cross-term delays on every chain."""
     await four_chains(dut, 3, lut_mode=True)
@@ -185,7 +185,7 @@ async def four_chains_random_lut(dut):
 
 # (c) underflow
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def carrier_underflow(dut):
     """Gaps and the end of a stream insert zeros, count underflows and raise the interrupt."""
     dfe = Dfe(dut, seed=13)
@@ -326,7 +326,7 @@ def bypass_modes(chains):
     return modes
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def latency_carriers_and_chains(dut):
     """Latency of 688 clocks on every chain with two, one and no carriers, DPD bypassed."""
     dfe = Dfe(dut, seed=14)
@@ -334,7 +334,7 @@ async def latency_carriers_and_chains(dut):
     await run_segments(dfe, bypass_modes(dfe.chains), label="carriers")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def latency_cfr_stage_counts(dut):
     """Latency with one, two and three CFR stages and with the clipper enabled."""
     dfe = Dfe(dut, seed=15)
@@ -348,7 +348,7 @@ async def latency_cfr_stage_counts(dut):
     await run_segments(dfe, modes, label="CFR stages")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def latency_lut_modes(dut):
     """Latency through the LUT actuator, with every branch and both banks."""
     dfe = Dfe(dut, seed=16)
@@ -365,7 +365,7 @@ async def latency_lut_modes(dut):
 
 # (f) carrier layout change mid-stream
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def layout_change(dut):
     """Two 40 MHz carriers become one 100 MHz and one 20 MHz carrier in one commit."""
     dfe = Dfe(dut, seed=17)
@@ -404,7 +404,7 @@ async def layout_change(dut):
 
 # (g) two quick commits with shadow writes between them
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def quick_commits_dr3(dut):
     """Commit B is held behind A, and a later shadow write must not reach B."""
     dfe = Dfe(dut, seed=18)
@@ -493,7 +493,7 @@ def tone_figures(samples, tone_mhz, images_mhz, hb_images_mhz, exclude_mhz):
     return tone, duc_image, hb_image, spur
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def image_rejection_and_nco_spurs(dut):
     """A tone through class 3 and the NCO, measured on the recorded DAC samples."""
     from mtp_model import tables

@@ -188,7 +188,7 @@ async def run_traffic(dut, rng, cycles, cfg_at, ref, fb, adapt, export, drain=64
     return {"grants": grants, "max_level": max_level, "memory": memory, "seen": seen}
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def cap_memory_ports(dut):
     """Every word written through both writers and read back through both readers."""
     rng = random.Random(11)
@@ -235,19 +235,19 @@ async def arbiter_random(dut, seed, cycles, change_every):
     assert all(stats["seen"].values()), "an arbitration case was not reached"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def cap_arbiter_random_a(dut):
     """Random traffic and configurations, grant by grant against the model."""
     await arbiter_random(dut, 21, 12000, 2500)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def cap_arbiter_random_b(dut):
     """As above with other seeds and quicker configuration changes."""
     await arbiter_random(dut, 22, 12000, 700)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def cap_full_load(dut):
     """Both writers at full rate and both readers always requesting."""
     rng = random.Random(31)
@@ -300,7 +300,7 @@ async def slot_cycle(dut, model, cap_len, cycle, alloc=False, cap_end=None, keep
     return result
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def cap_slots_length_change(dut):
     """A new length waits until every slot is free."""
     await start(dut)
@@ -350,7 +350,7 @@ async def cap_slots_length_change(dut):
     assert model.eff_len == 0 and model.free_map() == 0b1111
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def cap_slots_random(dut):
     """Random slot commands, cycle by cycle against the model."""
     rng = random.Random(41)

@@ -420,7 +420,7 @@ def set_traffic(bench, rng):
         reader.set_mode(rng.choice(["continuous", "bursts", "bursts", "off"]))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def arb_random(dut):
     """Random traffic over every window class and many budget and weight sets, then read-back."""
     bench = Bench(dut, seed=11)
@@ -444,7 +444,7 @@ async def arb_random(dut):
         "traffic did not reach both writers urgent, every requester blocked and many reads"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def arb_export_share(dut):
     """Export requesting continuously with feasible budgets gets its budget in every window."""
     bench = Bench(dut, seed=21)
@@ -474,7 +474,7 @@ async def arb_export_share(dut):
     dut._log.info("export share within %.3f %% of the window; %s", 100 * worst, bench.summary())
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def arb_reset(dut):
     """Reset in mid-traffic clears the FIFOs, the arbiter and the responses in flight."""
     bench = Bench(dut, seed=31)

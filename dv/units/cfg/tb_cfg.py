@@ -282,7 +282,7 @@ class Bench:
 # Register map
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def reset_values(dut):
     """Every mapped register reads its header reset value after reset."""
     bench = Bench(dut)
@@ -300,7 +300,7 @@ async def reset_values(dut):
             assert value == want, f"{name}[{chain}] reset 0x{value:08x}, header 0x{want:08x}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def access_types(dut):
     """Each field behaves as its header access type says, with byte enables."""
     bench = Bench(dut)
@@ -348,7 +348,7 @@ UNMAPPED = [0x0002, 0x0024, 0x0028, 0x00FC, 0x0140, 0x0200, 0x0428, 0x0800, 0x10
 UNMAPPED += [0x10FC, 0x1400, 0x201C, 0x2054, 0x2098, 0x3000, 0xFFFC, 0x1011]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def unmapped_addresses(dut):
     """Unmapped and unaligned addresses and chains above NumChains give PSLVERR."""
     bench = Bench(dut)
@@ -387,7 +387,7 @@ async def commit(bench):
     return error
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def commit_snapshot(dut):
     """DR-3: each committed struct equals the shadow at its own commit write."""
     bench = Bench(dut)
@@ -428,7 +428,7 @@ async def commit_snapshot(dut):
     assert int(dut.cfg.value) == expected[2]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def commit_timing(dut):
     """The marker falls on the first strobe two or more cycles after the write and after the flight."""
     bench = Bench(dut)
@@ -483,7 +483,7 @@ async def finish_import(bench, error=False):
     await bench.cycles(2)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def import_and_banks(dut):
     """Import acceptance, bank validity and the commit checks that depend on it."""
     bench = Bench(dut)
@@ -555,7 +555,7 @@ async def import_and_banks(dut):
 # Commands, counters and interrupts
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def commands(dut):
     """Trigger registers pulse their command for one clock with the written fields."""
     bench = Bench(dut)
@@ -580,7 +580,7 @@ async def commands(dut):
     await bench.cycles(2)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def counters_and_interrupts(dut):
     """Saturating event counters, clears, interrupt latching and capture status."""
     bench = Bench(dut)
@@ -637,7 +637,7 @@ async def counters_and_interrupts(dut):
 # Reset
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def reset_in_traffic(dut):
     """Reset during commits, imports and APB traffic, then an access right after reset."""
     bench = Bench(dut)

@@ -145,7 +145,7 @@ def stimulus(rng, cycles, marker_at):
     return samples, markers, cfgs
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def depth_and_loads(dut):
     """Random samples and commits, checking dout, the marker and every held slice in every cycle."""
     rng = random.Random(5)
@@ -160,7 +160,7 @@ async def depth_and_loads(dut):
     assert marker_count == 3
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def reset_mid_stream(dut):
     """Resets with a marker in each stage and in the clipper, and a commit right after release."""
     rng = random.Random(9)

@@ -77,7 +77,7 @@ async def fifo_run(dut, seed, cycles, push_prob, pop_prob):
     return len(pushed)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def fifo_random(dut):
     """Random push and pop with backpressure against a deque, in several traffic mixes."""
     await start_clock(dut)
@@ -88,7 +88,7 @@ async def fifo_random(dut):
     assert total > 8000
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def fifo_full_throughput(dut):
     """With push and pop held high the FIFO moves one entry every clock, also when full."""
     await start_clock(dut)
@@ -166,7 +166,7 @@ async def ram_sp_run(dut, seed, cycles):
     return checked
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def ram_sp_random(dut):
     """Random reads and writes against a dict, checking rdata every cycle including holds."""
     await start_clock(dut)
@@ -178,7 +178,7 @@ async def ram_sp_random(dut):
 # 1R1W RAM
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def ram_1r1w_random(dut):
     """Random reads and writes in the same cycle, often to one address, against a dict."""
     await start_clock(dut)
@@ -229,7 +229,7 @@ async def ram_1r1w_random(dut):
 # Synchronizers
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def sync_and_reset(dut):
     """Two-flop latency, asynchronous reset value, and reset release on the second edge."""
     await start_clock(dut)
@@ -273,7 +273,7 @@ async def sync_and_reset(dut):
 # Delay
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def delay_lines(dut):
     """Depth 0 is a wire, Depth 3 resets to zero, Depth 5 without reset delays exactly."""
     await start_clock(dut)
@@ -322,7 +322,7 @@ async def stream(dut, drive, sample, inputs, latency):
     return outputs
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def mag_exact(dut):
     """Corner values and 220,000 random samples streamed one per clock, exact match."""
     await start_clock(dut)
@@ -350,7 +350,7 @@ def recip_reference(d):
     return 0xFFFFFFFF if d == 0 else (1 << 31) // d
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def recip_exact(dut):
     """All 65,536 divisors streamed one per clock, exact match."""
     await start_clock(dut)

@@ -314,7 +314,7 @@ def check_import_ok(bench, job, entries):
     assert not bench.sub.ar_queue and bench.sub.r_current is None
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def dma_export_regions(dut):
     """Every region choice at every capture length, with random backpressure."""
     bench = await start(dut, 21, aw_ready=0.7, w_ready=0.8, b_latency=(1, 12))
@@ -336,7 +336,7 @@ async def dma_export_regions(dut):
         await release_slots(bench, slots)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def dma_export_outstanding(dut):
     """Long write responses: several bursts go out ahead of their responses, never more than eight."""
     bench = await start(dut, 22, b_latency=(60, 80))
@@ -363,7 +363,7 @@ async def dma_export_outstanding(dut):
     await release_slots(bench, slots)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def dma_export_write_error(dut):
     """Error responses in mid-export and on the first burst, each followed by a clean export.
 
@@ -424,7 +424,7 @@ async def dma_export_write_error(dut):
     await release_slots(bench, slots)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def dma_export_refused(dut):
     """A slot that is free, does not exist or has no region to export is refused at once."""
     bench = await start(dut, 24)
@@ -453,7 +453,7 @@ async def dma_export_refused(dut):
     await release_slots(bench, slots)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def dma_import_lut(dut):
     """LUT tables into several chains and banks, alone and beside an export."""
     bench = await start(dut, 25, ar_ready=0.6, r_rate=0.7, r_latency=(2, 15), lut_ready=0.5,
@@ -487,7 +487,7 @@ async def dma_import_lut(dut):
     await release_slots(bench, slots)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def dma_import_read_error(dut):
     """SLVERR on a beat in mid-table stops the writes and drains the outstanding bursts."""
     bench = await start(dut, 26, r_rate=0.8, r_latency=(2, 30), lut_ready=0.6)
@@ -519,7 +519,7 @@ async def dma_import_read_error(dut):
         check_import_ok(bench, job, entries)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def dma_reset_mid_transfer(dut):
     """Reset with an export and an import in flight, then starts in the first cycle after it."""
     bench = await start(dut, 27, aw_ready=0.8, w_ready=0.8, r_rate=0.8, lut_ready=0.4)

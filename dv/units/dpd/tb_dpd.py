@@ -216,7 +216,7 @@ def random_lut(rng, span):
     return [(16384 + rng.randint(-span, span), rng.randint(-span, span)) for _ in range(64)]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def bypass_latency(dut):
     """Reset configuration is bypass: y = z, 48 clocks after the composite sample."""
     h = Harness(dut, 11)
@@ -228,7 +228,7 @@ async def bypass_latency(dut):
     assert h.check(dut._log) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def identity_lut(dut):
     """Branch 0 alone with every entry 16384 gives y = z."""
     h = Harness(dut, 12)
@@ -250,7 +250,7 @@ async def identity_lut(dut):
             assert out["dpd_sat"] == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def random_luts(dut):
     """Random LUTs on branch 0 and on the cross term branch 5, and on memory tap 2."""
     h = Harness(dut, 13)
@@ -268,7 +268,7 @@ async def random_luts(dut):
     assert h.check(dut._log) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def bank_swap(dut):
     """A commit swaps banks at one pair, and the selected bank refuses writes."""
     h = Harness(dut, 14)

@@ -441,7 +441,7 @@ async def start_bench(dut, seed):
 
 # Tests
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def random_luts_bypass_and_lut_modes(dut):
     """Random LUTs on all branches and random input, bypass and LUT epochs, every pair compared."""
     rng = np.random.default_rng(11)
@@ -509,7 +509,7 @@ def mixed_pairs(z_i, z_q, old, new, n0):
     return [tuple(int(v) for v in pair) for pair in lanes + branches]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def bank_swaps_under_writes(dut):
     """A bank swap every 700 to 740 clocks while the inactive bank is rewritten through the port."""
     rng = np.random.default_rng(22)
@@ -617,7 +617,7 @@ async def bank_swaps_under_writes(dut):
     checker.finish("bank_swaps_under_writes")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def latency_every_mode(dut):
     """Marker and impulse latency through bypass, single-branch, all-branch and no-branch modes."""
     rng = np.random.default_rng(33)
@@ -715,7 +715,7 @@ async def reset_scenario(dut):
     return bench, Checker(bench, dut._log), first_writes, second_commit
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def reset_mid_traffic(dut):
     """Reset under traffic: bit-exact restart, no stale marker, ready low in reset, first-clock write lands."""
     bench, checker, first_writes, second_commit = await reset_scenario(dut)
@@ -743,7 +743,7 @@ async def reset_mid_traffic(dut):
     checker.finish("reset_mid_traffic")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def write_in_first_clock_after_reset(dut):
     """Neither bank 1 nor any pair is in use right after reset, so ready must be high in the first clock."""
     bench, checker, first_writes, _ = await reset_scenario(dut)

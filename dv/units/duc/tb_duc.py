@@ -183,7 +183,7 @@ def write_figures(name, figures):
     (folder / f"duc_{name}.json").write_text(json.dumps(figures, indent=2))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def mixed_traffic(dut):
     """Two carriers with own classes, NCO words and gains, gaps and commits."""
     bench = Bench(dut, 11)
@@ -210,7 +210,7 @@ async def mixed_traffic(dut):
     dut._log.info("mixed traffic: %d samples bit-exact, stats %s", compared, result.stats)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def full_scale(dut):
     """Full-scale data and high gains saturate every stage."""
     bench = Bench(dut, 12)
@@ -238,7 +238,7 @@ async def full_scale(dut):
     dut._log.info("full scale: %d samples bit-exact, stats %s", compared, result.stats)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def reset_mid_traffic(dut):
     """Reset in mid-traffic, then a commit and a transfer in the first clock after reset."""
     bench = Bench(dut, 13)
@@ -264,7 +264,7 @@ async def reset_mid_traffic(dut):
     dut._log.info("reset: %d samples before and %d after, bit-exact", first, second)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def filter_response(dut):
     """Image rejection and passband ripple of every class, measured on the output."""
     bench = Bench(dut, 14)
@@ -349,7 +349,7 @@ def response_figures(taps, edge, stop):
     return float(ripple), float(rejection)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def nco_spurs(dut):
     """Tones through both NCOs; the largest spur relative to its carrier."""
     bench = Bench(dut, 15)
@@ -387,7 +387,7 @@ async def nco_spurs(dut):
     assert worst <= -80.0, f"NCO spur at {worst:.1f} dBc"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def random_configurations(dut):
     """Random layouts committed at the closest spacing the register file allows."""
     bench = Bench(dut, 16)

@@ -242,7 +242,7 @@ def final(bench):
     return done[-1][2], bench.model.captures[-1]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def obs_basic(dut):
     """Two captures on chain 0, words in memory, powers and a start while busy."""
     rng = random.Random(1)
@@ -266,7 +266,7 @@ async def obs_basic(dut):
     assert bench.pushes == 4 * 256
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def obs_dc_marks(dut):
     """Chain switch with settle, DC removal, saturation and drop marks and their limits."""
     rng = random.Random(2)
@@ -306,7 +306,7 @@ async def obs_dc_marks(dut):
     await bench.read_back(capture)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def obs_flatline(dut):
     """Runs of identical feedback at, above and broken below the flatline length."""
     rng = random.Random(3)
@@ -338,7 +338,7 @@ async def obs_flatline(dut):
     assert outcomes == [0, 1, 0], f"flatline flags {outcomes}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def obs_ratio(dut):
     """Power ratio window on an exact ratio of one, at and beyond both bounds.
 
@@ -367,7 +367,7 @@ async def obs_ratio(dut):
             await bench.run(3)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def obs_marker(dut):
     """A marker on the selected chain discards and restarts, one on another chain does not."""
     rng = random.Random(5)
@@ -407,7 +407,7 @@ async def obs_marker(dut):
     assert bench.model.captures[-2].marker_pair == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def obs_no_slot(dut):
     """With every slot held a start fails at once without done, and works after a release."""
     rng = random.Random(6)
@@ -433,7 +433,7 @@ async def obs_no_slot(dut):
     await bench.read_back(capture)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def obs_reset(dut):
     """Reset in the middle of a capture, then a capture right after the reset."""
     rng = random.Random(7)
@@ -454,7 +454,7 @@ async def obs_reset(dut):
     await bench.read_back(capture)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def obs_long_slow_writers(dut):
     """A 4,096-sample capture with small writer budgets, so the end waits for the FIFOs."""
     rng = random.Random(8)
@@ -475,7 +475,7 @@ async def obs_long_slow_writers(dut):
     await bench.read_back(capture)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def obs_max_length(dut):
     """An 8,192-sample capture fills both regions of the single slot."""
     rng = random.Random(9)

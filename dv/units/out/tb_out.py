@@ -156,7 +156,7 @@ def stream(rng, cycles, marker_at, cfg_at_marker):
     return rails, markers, cfgs
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def random_commits(dut):
     """Random pairs and commits with random gain and enable, every cycle against the model."""
     rng = random.Random(11)
@@ -183,7 +183,7 @@ async def random_commits(dut):
     assert sat_count > 0, "stimulus did not saturate"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def rounding_and_saturation(dut):
     """Boundary products around the rounding step and the 16-bit limits."""
     await start(dut)
@@ -233,7 +233,7 @@ async def rounding_and_saturation(dut):
     assert (int(i0[0]), int(q0[0]), int(i1[0]), int(q1[0])) == (0, 1, -1, 2)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def disabled_chain(dut):
     """A disabled chain drives zero with dac_valid low from exactly its marker pair."""
     rng = random.Random(23)
@@ -260,7 +260,7 @@ async def disabled_chain(dut):
             assert observed[m][0] == 0 and observed[m][2] == 0, f"cycle {m}: data or event while disabled"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def reset_mid_stream(dut):
     """Resets of one to five cycles during traffic, with commits right after the release."""
     rng = random.Random(37)
