@@ -1,0 +1,614 @@
+Verification
+============
+
+Reference model
+---------------
+
+The reference model is the Python package ``mtp_model`` in ``dv/model``. It computes the DAC
+output of one transmit chain from the samples offered at its two carrier ports and the list of
+configurations that apply, with the arithmetic of the Transmit path specification. It knows
+nothing of clock cycles. A carrier sample is indexed by its strobe k, a composite sample and a
+DAC pair by n = 3k + p, and a DAC sample by j = 2n + lane. The tests turn these indexes into
+clock cycles with the fixed latency, so pair n is expected at the DAC in cycle c0 + 688 + n,
+where c0 is the cycle of strobe 0. A bit-exact comparison at that cycle also checks the latency.
+
+The model is vectorized with int64 numpy arrays. A chain with two carriers, every predistorter
+branch enabled and 100,000 strobes (300,000 pairs) takes about 1.2 s. The constant tables are
+read from the Constant tables document itself, so the model and the document cannot drift
+apart.
+
+A configuration (``ChainConfig``) holds the chain enable, two carriers (enable, class, NCO word,
+gain), the CFR settings, the predistorter settings and the output gain. A ``Schedule`` lists the
+configurations by the strobe k0 from which each applies. The first entry starts at strobe 0 and
+is the reset configuration, and each later entry is a commit whose k0 the test reads back from
+``COMMIT_STAMP``. The LUT contents are passed as an array of (bank, branch, entry, rail).
+
+``run_chain`` returns the DAC pairs, ``dac_valid`` for each pair and every intermediate stream
+(accepted samples, filter, mixer and gain outputs, composite, half-band output, actuator output).
+It also returns the transmit events per index, which sum to the counters of the register map.
+
+==================  ============================================================
+event               counted per
+==================  ============================================================
+``underflow``       strobe where an active carrier has ``tvalid`` low
+``sum_sat``         composite sample where either rail of the carrier sum clamps
+``hb_sat``          pair where either rail of z[2n] clamps
+``dpd_sat``         DAC sample where either rail of the actuator output clamps
+``out_sat``         DAC sample where either rail of the output gain clamps
+==================  ============================================================
+
+The CFR of the current release passes samples through, and the model does the same. Its
+settings are carried in the configuration so that the tests can program them.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where the specification leaves a choice, we took the readings below.
+
+* A carrier "becomes active" when its own enable and its chain enable are both set after a
+  commit and not both before it, so enabling the chain also restarts the NCO phase.
+* The predistorter settings (bank, branch enables, cross-term delays and bypass) all apply per
+  pair, like the bank, and an actuator output in bypass never counts as saturated.
+* The output stage of a disabled chain still counts ``out_sat`` on the value it computes, while
+  its data are forced to zero. The DUC inputs of a disabled chain are zero, so this can only
+  happen on filter tails right after the chain is switched off.
+* Interface (section Reset) says a waiting APB transfer completes in the first clock out of
+  reset, and Configuration unit (section APB access) says ``pready`` is low in that clock
+  (cycle 0) and the transfer completes in cycle 1. The tests follow the configuration unit.
+* Every carrier is disabled after reset, so no carrier transfer can happen in the first clock out
+  of reset. The reset test holds ``tvalid`` high from that clock and checks that ``tready`` stays
+  low until the first commit.
+* The register map lists CAP_STATUS.SLOT_FREE with reset value 0, and Configuration unit
+  (section Commands) shows it live from the capture memory, whose slots are all free after
+  reset. The reset-value tests hold it to the register map, so they fail until the two agree.
+* The specification gives no limit for NCO spurs. The spur test reports the spur-free range and
+  holds it to the value computed from the model output.
+
+Stimulus
+~~~~~~~~
+
+NR carriers come from py3gpp. ``nrSymbolModulate`` maps random bits (QPSK to 256-QAM, fixed seeds)
+onto every subcarrier of the 51, 106, 162 or 273 resource blocks of the carrier's class, and
+``nrOFDMModulate`` builds the symbols with 30 kHz spacing and a 4,096-point transform directly at
+122.88 Msps, so no resampling is needed. The waveform is scaled to an RMS level 15 dB below 16-bit
+full scale in the top-level tests and rounded to integers. One symbol with its cyclic prefix is
+4,448 samples.
+
+Model tests
+~~~~~~~~~~~
+
+The model has its own pytest files in ``dv/model``. They check the properties that the
+specification states, with independent computations where one exists.
+
+============================================  ===================================================
+test                                          check
+============================================  ===================================================
+``test_duc_matches_convolution``              fcw = 0 and unity gain in every class against
+                                              ``numpy.convolve`` on the upsampled input, exact for
+                                              inputs that are multiples of four and within one LSB
+                                              otherwise
+``test_halfband_matches_upfirdn``             half-band output against ``scipy.signal.upfirdn``
+``test_identity_lut_gives_input``             identity LUT gives y = z on random full-range samples
+``test_identity_lut_equals_bypass_at_dac``    identity LUT and bypass give the same DAC words
+``test_nco_*``                                table end points, accuracy, phase accumulation,
+                                              the phase reset rule across commits
+``test_commit_splits_at_sample_index``        a commit changes the output from pair 3 * k0 on
+``test_underflow_inserts_zero_and_counts``    zeros and counts per missing ``tvalid``
+``test_duc_figures``, ``test_halfband_*``     ripple and image rejection of the tables
+============================================  ===================================================
+
+The filter check computes the passband ripple and the image rejection of each table, with the
+stopband starting where the first image begins (122.88 MHz less the passband edge for the DUC,
+368.64 MHz less the passband edge for the half-band filter). It requires the stated figures to
+within their rounding, and a rejection no more than 6.02 dB (one coefficient bit) below a
+``scipy.signal.remez`` design of the same length and band edges, searched for the same ripple
+and rounded to 16-bit taps. The figures below come from ``test_model_filters.py``, which
+``make test`` runs.
+
+=============  ==========  ===========  ===============  ===================
+filter         ripple, dB  stopband     rejection, dB    remez design, dB
+=============  ==========  ===========  ===============  ===================
+DUC class 0    0.0002      113.34 MHz   87.41            86.71
+DUC class 1    0.0003      103.38 MHz   84.75            87.70
+DUC class 2    0.0003      93.38 MHz    84.65            87.90
+DUC class 3    0.0405      73.74 MHz    71.46            71.46
+half-band      0.0020      268.64 MHz   78.27            78.27
+=============  ==========  ===========  ===============  ===================
+
+Top-level transmit tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level tests in ``dv/tests`` run on the harness with ``NumChains`` = 4. Each test starts
+the carrier players before the commit that enables its carriers, so the first transfer falls on
+the commit strobe k0. Every recorded DAC clock is compared with the model, including the clocks
+before the first pair, which must show ``dac_valid`` low and zero data. Every commit is also
+checked against the rule of Configuration unit, section Commit, so its stamp must be the first
+strobe at least two cycles after the commit write and at least 233 strobes after the previous
+marker. The transmit tests clear the event counters once the pipeline has run a full latency
+after reset and then compare them with the model's events, and the register tests check the
+counters before that.
+
+===================================  ==========================================================
+test                                 check
+===================================  ==========================================================
+``one_carrier_bypass``               one 100 MHz NR carrier on chain 0, predistorter bypassed,
+                                     bit-exact, latency and event counters
+``one_carrier_identity_lut``         the same through an identity LUT imported into bank 1
+``four_chains_random_seed1``, ``2``  two carriers per chain on all chains, random classes,
+                                     offsets, gains and modulations on fixed seeds
+``four_chains_random_lut``           the same with random LUT banks, branches and cross terms
+``carrier_underflow``                gaps and a stream running dry, counters, IRQ_RAW,
+                                     IRQ_STATUS, ``irq``, clearing by write
+``latency_carriers_and_chains``      688 clocks on each chain with two, one and no carriers
+``latency_cfr_stage_counts``         688 clocks with the clipper and with one to three CFR stages
+``latency_lut_modes``                688 clocks through the actuator, both banks, all branches
+``layout_change``                    two 40 MHz carriers become 100 MHz plus 20 MHz mid-stream,
+                                     then a gain-only commit keeps the NCO phase
+``quick_commits_dr3``                commit B held behind A, a shadow write and a refused third
+                                     commit while B is pending, B exactly 233 strobes after A
+``image_rejection_and_nco_spurs``    a tone on the DAC output against the stated class 3 and
+                                     half-band rejection figures
+``register_reset_values``            every register of every chain against the header
+``register_access_types``            RW read-back and byte enables, RO, WO, WC and W1C
+``unmapped_and_read_only_errors``    PSLVERR and no effect on unmapped and read-only addresses
+``reset_mid_traffic``                outputs idle in reset, an APB read waiting across the
+                                     release, ``tready`` low after it, then a bit-exact restart
+``apb_in_first_cycle_after_reset``   a write with its setup phase in the first clock out of reset
+===================================  ==========================================================
+
+The LUT tests load their banks through the AXI manager import, with the table layout of AXI4
+manager, section Table layout. ``latency_cfr_stage_counts`` needs a valid pulse bank for one to
+three stages. The current release imports LUT tables only, so its commits with stages are
+refused (REASON 2) and the test fails after its clipper segment, with the refusal in its
+message.
+
+Harness
+-------
+
+Every top-level test runs on ``mtp_tb`` (``dv/harness``), a SystemVerilog testbench that wraps
+``mtp_dfe`` and keeps Python off the per-clock path for the data streams. Python loads sample
+memories from files, starts players and recorders with one-clock commands, waits with long
+timers and reads the recordings back as numpy arrays. Only the APB driver and the AXI memory
+run in Python clock by clock, because their traffic is light. ``mtp_tb`` has the parameters
+``NumChains`` and ``SelfTest``. With ``SelfTest`` = 1 it instantiates the stand-in described
+below instead of ``mtp_dfe``. The APB, AXI, PA and ``irq`` pins of the design are ports of
+``mtp_tb`` with the same names, so a test drives and reads them directly.
+
+``tb_cycle`` counts clocks and is held at zero while ``rst_n`` is low. Every time stamp of the
+harness is the ``tb_cycle`` value at the rising edge that samples the event, so a transfer
+stamped c and a recorded clock stamped c were sampled at the same edge.
+
+Commands
+~~~~~~~~
+
+A command is held on ``tb_cmd`` for one rising edge. ``tb_cmd_mask`` selects players (bit
+chain * 2 + carrier) or recorders (bit chain for a DAC port, bit ``NumChains`` for the feedback
+port), and file commands take their file name from ``tb_file`` (a packed string of up to 256
+characters). ``Harness.command`` returns after the following falling edge, so the file work of
+the command edge is done by then.
+
+==========  ====================  ==========================================================
+code        command               effect
+==========  ====================  ==========================================================
+1           ``PLAY_LOAD``         load samples, ``tb_cmd_arg`` of them, into the masked players
+2           ``GAP_LOAD``          load one gap bit per sample into the masked players
+3           ``PLAY_START``        start the masked players from sample 0
+4           ``RECORD_START``      record ``tb_cmd_arg`` clocks, from the next clock, or from the
+                                  first clock with valid high when ``tb_cmd_flag`` is set
+5           ``RECORD_DUMP``       write the recorded clocks of the masked recorder to a file
+6           ``FEEDBACK_LOAD``     load ``tb_cmd_arg`` feedback words
+7           ``NOISE_LOAD``        load loopback noise, repeating every ``tb_cmd_arg`` clocks
+8           ``DROP_LOAD``         load the loopback drop mask, repeating every ``tb_cmd_arg``
+                                  clocks
+9           ``FEEDBACK_START``    restart the feedback source in mode ``tb_cmd_arg``
+==========  ====================  ==========================================================
+
+Carrier players
+~~~~~~~~~~~~~~~
+
+Each carrier port has a player with 65,536 samples of 32 bits ({Q, I}) and one gap bit per
+sample. A started player offers sample k and moves on when ``tvalid`` and ``tready`` are both
+high. If the gap bit of sample k is set, the player first holds ``tvalid`` low through one clock
+in which ``tready`` is high, which costs exactly one transfer opportunity (one underflow on the
+real design). The player never lowers ``tvalid`` before a transfer, so it follows the
+AXI4-Stream rules. It counts accepted transfers and stamps the first one. Its control state is
+reset by ``rst_n``, because a stream source must drive ``tvalid`` low in reset, so a test
+restarts the player after a reset. The sample and gap memories keep their contents.
+
+Recorders
+~~~~~~~~~
+
+Each DAC port has a recorder of 65,536 clocks of {``rst_n``, ``dac_valid``, ``dac_data``}, and the
+feedback port has one of {``rst_n``, ``fb_valid``, ``fb_data``}. A recorder ignores ``rst_n``
+and logs it as data, so a test can record through a reset and see where it fell. It stamps the
+first recorded clock, and index k of a dump was sampled at that stamp plus k as long as no reset
+intervened. ``Harness.dump_recorder`` returns a ``Recording`` with ``i0``, ``q0``, ``i1``, ``q1``,
+``valid`` and ``rst_n`` per clock. It refuses a recorder that is still recording, and any line
+of the dump that does not parse, or a line count other than the recorded count, raises.
+
+Feedback source
+~~~~~~~~~~~~~~~
+
+The feedback source models the observation receiver, so ``rst_n`` does not stop it. It has
+four modes.
+
+=====  ===============  =====================================================================
+mode   name             ``fb_data`` and ``fb_valid``
+=====  ===============  =====================================================================
+0      off              zero and low
+1      file             one 57-bit word {valid, Q1, I1, Q0, I0} per clock, then off
+2      file loop        the same, repeating
+3      loopback         the DAC pair of the chain on ``obs_sel``, processed as below
+=====  ===============  =====================================================================
+
+In loopback the DAC pair of the chain selected by ``obs_sel`` is taken as zero in clocks where
+its ``dac_valid`` is low. The sample stream is delayed by ``tb_lb_delay`` samples (0 to 2,047,
+so an odd delay moves samples across pair boundaries). Each delayed sample x is multiplied by
+the complex gain g (``tb_lb_gain_i`` and ``tb_lb_gain_q``, Q2.14, so 16,384 is unity), and each
+rail of the product p is shifted right by s = ``tb_lb_shift`` with rounding half up,
+(p + 2^(s-1)) >> s. The noise of the clock (16-bit signed per rail) is added, and the result
+is clipped to -8,192 to 8,191. In a clock whose drop bit is set, ``fb_valid`` is low and
+``fb_data`` is zero, and ``fb_valid`` is high in all other clocks. The noise and drop masks are indexed by clocks
+since ``FEEDBACK_START`` and repeat with their own lengths (length zero switches them off).
+``tb_fb_first`` stamps the first clock of the restarted source. With unity gain a full-scale
+16-bit rail needs s = 16 to land on 14 bits.
+
+Python side
+~~~~~~~~~~~
+
+``mtp_harness.Harness`` starts the 2,712 ps clock, resets, and loads, starts, waits for and
+dumps the players, recorders and feedback source from numpy arrays. ``Harness.reset`` holds
+``rst_n`` low for a number of clocks at any time, from just after a rising edge or from a
+falling edge, and releases it just after a rising edge, so an APB call made right after it
+has its setup phase in the first clock out of reset. ``mtp_harness.sources`` lists the files of
+a build, the stand-in included. The memory files are written to ``harness_files`` in the
+simulator's working directory, so a test passes a folder under its build folder as
+``test_dir``.
+
+``apb.ApbDriver`` runs one transfer at a time and returns ``pslverr`` (and the read data). A
+transfer caught by a reset waits and completes after it, which is what the port interface
+requires. It raises ``ApbError`` if ``pready`` is high or unknown in reset, or if it stays low
+for ``timeout`` clocks out of reset (64 by default). Between transfers the address, data,
+strobes and ``pprot`` carry random values.
+
+``axi_memory.AxiMemory`` is a byte-addressed dictionary behind the AXI4 manager port. It takes
+AW, W and AR with seeded random ready, answers B and R after ``b_latency`` and ``r_latency``
+clocks with seeded random gaps in ``bvalid`` and ``rvalid``, and accepts W beats ahead of their
+AW. Responses come in order. A write burst that touches a range given to ``add_error_range``
+gets SLVERR and writes nothing, and a read beat that touches one gets SLVERR. Idle response
+payloads carry random values. A reset clears every transfer in flight. While nothing is
+outstanding the memory waits for a valid to rise instead of running every clock. The checks
+below raise ``AxiProtocolError`` in the memory task, which fails the test. A test that expects
+one awaits the task and reads its exception instead.
+
+===============================  =============================================================
+check                            violation
+===============================  =============================================================
+burst type                       ``awburst`` or ``arburst`` other than INCR
+size                             ``awsize`` or ``arsize`` other than 4 (16 bytes)
+length                           ``awlen`` or ``arlen`` above 15
+4 KB boundary                    a burst whose first and last beats lie in different 4 KB pages
+``wlast``                        ``wlast`` on any beat but the last of its AW, or missing on it
+handshake                        ``awvalid``, ``wvalid`` or ``arvalid`` falling before its ready,
+                                 or its payload changing while it waits
+unknown valid                    ``awvalid``, ``wvalid`` or ``arvalid`` not 0 or 1 out of reset
+valid in reset                   ``awvalid``, ``wvalid`` or ``arvalid`` high while ``rst_n`` is low
+===============================  =============================================================
+
+The memory does not check address alignment, ``wstrb``, ``awcache``, ``awprot`` or ID
+ordering, and it never reorders responses.
+
+Self-test
+~~~~~~~~~
+
+``dv/tests/test_harness.py`` builds ``mtp_tb`` with ``SelfTest`` = 1 and ``NumChains`` = 4 and
+runs the cocotb tests of ``tb_harness.py``. The stand-in ``mtp_dfe_selftest`` has exactly the
+ports of ``mtp_dfe``. It raises every ``tready`` on every third clock, and in the next clock each
+chain drives its two carriers (or zero for a missed sample) as DAC samples 0 and 1 with
+``dac_valid`` high. Its APB register file has one wait state at every address with bit 2 set,
+and it starts one AXI write burst (W beats ahead of AW, beat k holding the words seed + 4k to
+seed + 4k + 3) and one read burst into a buffer that APB reads back. A fault field makes one
+deliberately bad write burst, and the stand-in also counts ``fb_valid`` clocks, folds
+``fb_data`` into a checksum and keeps the ``pprot`` of the last write. Expected values are
+computed in the tests.
+
+=========================  ========================================================================
+test                       check
+=========================  ========================================================================
+``streams_round_trip``     eight players with gaps, every sample back at its DAC port in order, a
+                           zero for each gap, transfer counts and first stamps, strobe spacing
+``apb_driver``             setup phase in the first clock out of reset, byte strobes, wait states,
+                           PSLVERR, ``pprot``, the ``pready`` timeout, a read waiting across a
+                           reset, PA pins
+``axi_memory_bursts``      a 16-beat write ending on a 4 KB page end and a 12-beat read under
+                           backpressure, SLVERR ranges, a reset with a read in flight
+``axi_protocol_checks``    early ``wlast``, 8-byte size, FIXED burst, unstable W payload,
+                           ``awvalid`` dropped, ``awlen`` 16 and a 4 KB crossing each raise
+``feedback_loopback``      1,600 clocks of loopback with an odd delay, gain, rounding, noise,
+                           clipping and drops against a Python computation, after a restart
+``feedback_file``          file words once and in a loop, and the count and checksum at the pins
+``reset_in_traffic``       a reset mid-stream stops the player, shows in the record, restarts
+                           ``tb_cycle``, and the stream runs again from sample 0
+=========================  ========================================================================
+
+All seven pass when ``dv/tests/test_harness.py`` runs, as it does in ``make test``. The stand-in
+cannot produce an unknown valid or a valid in reset, so those two AXI checks are not exercised
+here. The self-test builds only the stand-in, and ``mtp_dfe`` itself meets the harness in the
+top-level tests.
+
+Arbiter testbench
+-----------------
+
+The arbiter testbench in ``dv/units/cap_arb`` drives the four requesters of ``mtp_cap`` and
+compares the unit in every cycle with ``arb_model``, a cycle model written from the capture
+memory specification (sections Accesses and read latency, Writer FIFOs and Arbitration). The
+model holds the window counter, the grant counts, the credits and the pointer, the two writer
+FIFOs, the access pipeline and the memory contents. It takes the configuration, the pushes and
+the reader requests of a cycle and returns the grant, the levels and the response due in that
+cycle. The slot ports are held idle with ``cap_len`` at 0, since the slot logic has its own
+tests.
+
+The testbench drives the inputs at the falling clock edge and samples the outputs once they
+have settled, so each cycle is driven and sampled once. A writer grant cannot be seen directly
+at the ports. It shows in the next level, which is the level plus the push less the grant, so a
+wrong writer grant is reported one cycle late with the grant that the levels imply. The checks
+of every cycle are below.
+
+==========================  ===================================================================
+check                       compared
+==========================  ===================================================================
+reader grant                ``adapt_req_ready`` and ``exp_req_ready`` against the model grant
+writer grant                ``ref_level`` and ``fb_level`` against the model levels
+read response               ``rsp_valid`` on both ports and ``rsp.rdata`` against the model,
+                            three cycles after the grant
+level bound                 no level above 3, from the ports alone
+deadline                    a writer at level 3 or more that is not granted is granted in the
+                            next cycle, from the ports alone
+==========================  ===================================================================
+
+A word that was never written reads as undefined, so for such a read only the timing is
+compared. Readers pick one of the last 16 pushed addresses about a third of the time, which
+puts many reads right behind the write of the same word.
+
+Tests
+~~~~~
+
+============================  =================================================================
+test                          stimulus and checks
+============================  =================================================================
+round-robin example           the model alone, on the two grant sequences of the weighted
+                              round-robin example in the specification
+``arb_random``                60 phases that cycle through the window classes, then a drain
+                              and a read-back of every address ever pushed
+``arb_export_share``          export requesting continuously under feasible budgets, with the
+                              export grants of every window held to the budget
+``arb_reset``                 20 resets in mid-traffic, then a drain and a read-back
+============================  =================================================================
+
+In ``arb_random`` the window field takes 256, a random value between 257 and 4,095, 4,096, a
+value below 256 and a value above 4,096, in turn. Every requester draws its own budget, which is
+0, 1 to 8, up to half the window, up to the window less one, the window itself, or a value
+above the window up to 8,191. Weights are drawn from 0 to 15. Each writer runs at full rate
+(one push every 4 cycles with a random phase), at a random lower rate (gaps of 4 to 24 cycles)
+or not at all. Each reader requests continuously, in random bursts or not at all. Half of the
+configuration changes fall on a window start and half fall anywhere in a window. At the end the
+budgets are opened, both FIFOs are drained and both readers read back every address that was
+pushed. Each word must equal the last word pushed to that address, which is taken from the push
+log and not from the model. The test also asserts that both writers were urgent together at
+least once, that every requester was blocked by its budget at some point and that more than
+10,000 reads were compared.
+
+In ``arb_export_share`` the writers run at full rate or at a lower rate, and the adaptation
+reader requests continuously or in bursts. We call a set of budgets feasible when the
+adaptation budget is at most a quarter of the window and the export budget is at most
+W - W/2 - (adaptation budget) - 12, because writers at full rate take half of the window and
+up to three words of each FIFO can carry over from the previous window. The test runs eight
+budget sets of ten windows at 256 cycles, four sets of three windows at 4,096 cycles and two
+sets of three windows at a random length in between. The configuration changes only at a window
+start. In each window that ran under one configuration with export requesting throughout, the
+number of export grants must be within 2% of W of the export budget (taken as W where it is
+larger). The count includes a grant in the last cycle of the window, which the arbiter itself
+does not count.
+
+In ``arb_reset`` both writers run at full rate, and ``rst_n`` is driven low at a falling edge
+for 1 to 4 cycles after 50 to 1,500 cycles of traffic. During reset both levels and both
+``rsp_valid`` outputs must be 0. After reset the model starts again from its reset state, with
+the memory kept.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The requesters are reset with the unit, so they drop their requests and pushes while
+  ``rst_n`` is low. A reader request that was waiting at reset is dropped, and ``req_ready`` is
+  not checked during reset.
+* A write granted in the cycle before reset is asserted may or may not reach the RAM, because
+  reset clears the access register before the write edge. The model accepts either word at that
+  address, and the read-back of ``arb_reset`` leaves such words out.
+* Words still in a writer FIFO at reset are lost, as the Reset section says, so ``arb_reset``
+  reads back against the model memory rather than the push log.
+
+Known limits
+~~~~~~~~~~~~
+
+* Reset is asserted and released only at a falling clock edge.
+* The assertions of the unit are only seen to stay quiet. No test drives a protocol violation
+  (a push into a full FIFO, a push too early, a reader request changed while waiting) to show
+  that they fire.
+* The window clamp above 4,096 only shows after 4,096 cycles of a phase, so of the three tests
+  only ``arb_random`` can detect a missing upper clamp.
+
+Capture tests
+-------------
+
+The capture side of the reference model sits next to the transmit model in ``mtp_model``.
+``observation`` does the DC removal, the sample marks, the 32-bit capture words and the
+screening of one capture, clock by clock where the specification has state. ``capture``
+gives the memory layout, the push cycles, the slot ownership with the length in force, and
+the start cycles of the regulator windows. ``export`` gives the host byte layout of an export
+and of a LUT table and the burst splitting, and ``loopback`` models the testbench's
+observation receiver, so a test can predict the feedback port from the transmit model. Their
+pytest file ``dv/model/test_capture_model.py`` checks the worked examples of the
+specification (the DC filter, the sample location with N = 4,096, the length change, the
+burst split of 1,024 beats) and compares the loopback with a sample-by-sample computation.
+
+The top-level tests are in ``dv/tests/tb_capture.py``. A test predicts every word of a
+capture from the transmit model and the loopback model and compares the exported host bytes
+with it, so the reference region, the feedback region, the marks and the host layout are all
+checked bit-exactly. The outcome registers (``CAP_STATUS``, ``CAP_COUNTS`` and the power
+sums) are compared with the model's screening of the same window.
+
+========================================  ==========================================================
+test                                      check
+========================================  ==========================================================
+``capture_export_bit_exact``              chain 2 after a switch with 100 settle clocks, DC removal
+                                          with a DC offset in the loopback noise, an odd loopback
+                                          delay, both regions exported to an address 192 bytes below
+                                          a 4 KB boundary, the AW bursts, and the feedback port
+                                          against the loopback model
+``full_load_window_256``, ``4096``        captures run while the previous capture is exported, every
+                                          export equal to the model, and the export words per
+                                          regulator window equal to the budget within 2% of the
+                                          window
+``axi_backpressure_and_errors``           an export under AW, W and B backpressure, an export with
+                                          SLVERR on one burst (``EXP_ERROR``, ``irq``, no data beat
+                                          with strobes after the abort, the slot back with its
+                                          holder), an import with SLVERR (bank invalid, a commit
+                                          selecting it refused with reason 3) and an import under AR
+                                          and R backpressure
+``lut_import_then_dpd_path``              an identity LUT imported under read backpressure and run
+                                          through the actuator, then a random LUT on every branch
+                                          with cross terms, bit-exact at the DAC
+``dr2_commit_during_slow_import``         three commits selecting a bank while a slowed import
+                                          writes it are refused, the DAC output matches the model
+                                          without them, and the commit after the import is taken
+``r2_5_commit_before_import_writes``      a commit selecting a bank whose import has been accepted
+                                          but has received no read data is refused
+``dr7_length_change_with_owned_slots``    ``SLOT_FREE`` while slots are held by software and by a
+                                          slow export, a capture at the old length, the old slots
+                                          exported and compared, and the new length only after the
+                                          last release
+``reset_mid_capture_and_export``          a reset in a capture window and one during an export, each
+                                          followed by an access in the first clock out of reset
+                                          (``CAP_STATUS`` read, ``EXP_START`` refused)
+``reference_after_reset_is_zero``         a capture started in the first clocks out of reset sees
+                                          a zero reference on a disabled chain
+``screening_saturated_dropped_flatline``  saturated, dropped and flatlined captures fail with the
+                                          model's counts, and their marked words are exported
+``commit_marker_discards_capture``        a gain commit whose marker crosses the window discards the
+                                          capture, and the retried capture matches the model under
+                                          the new gain
+========================================  ==========================================================
+
+How the export share is measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The export reader's grants are not visible at the pins, so we count them at the AXI port. A
+monitor stamps every W handshake, and a memory word counts as moved in the clock of its
+second beat. The export specification bounds the words granted but not yet sent at four, so
+in any window the moved words differ from the grants by at most four. When the export uses
+up its budget well before a window ends, its buffer is empty at the window edges and the two
+counts agree exactly. Note that a design whose grants are off by two while its buffer holds
+four words at an edge would show six, which fails the 2% check of a 256-clock window although
+the grants meet it. The window starts follow the arbiter rules, from the first
+clock out of reset with the 4,096-clock reset window until the commit marker that sets the
+test's window. A window is judged only when an export was running across the whole of it,
+because only then does the export request continuously. Each window must then show the
+export budget within 2% of the window length, and the test logs the largest deviation.
+
+Readings of the capture specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The reference writer taps the predistorter input, and we take pair n to be there in clock
+  strobe 0 + 648 + n, the DUC, CFR and half-band budgets of the latency table. When the
+  exported reference is off by a few clocks, the failure message says by how many.
+* The arbiter takes its window, budgets and weights from the committed configuration, so a
+  new window applies from the commit marker.
+* The export host address is taken from ``EXP_ADDR_LO`` and ``EXP_ADDR_HI`` as written, with
+  bits [3:0] ignored.
+
+Results
+~~~~~~~
+
+All twelve capture tests pass on the shipped build with assertions on. A test whose units are
+missing from ``mtp_dfe.f`` fails at once and names them. The export share below was measured
+by the two full-load tests, which ``make test`` runs.
+
+==========  ======  ===============  ===============  ==========================
+window      budget  windows judged   largest error    share of the window
+==========  ======  ===============  ===============  ==========================
+256         64      20               0 words          0.00%
+4,096       128     5                0 words          0.00%
+==========  ======  ===============  ===============  ==========================
+
+In the 4,096-clock case each export spans about four windows, and the next capture runs only
+in the first of them, so most judged windows of that case see the export alone. The
+adaptation reader is tied idle in this release, so no test has all four requesters active.
+
+Predistorter testbench
+----------------------
+
+The predistorter has a testbench of its own in ``dv/units/dpd_tb``, written from the
+transmit specification and the port list of ``mtp_dpd``. A coroutine drives one composite
+sample, the chain configuration and the LUT write port every clock and logs every output.
+The checks run on the logs afterwards against the model's half-band and predistorter
+functions, applied per commit segment with that segment's LUT contents
+(``mtp_model.dpd_stream``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - ``random_luts_bypass_and_lut_modes``
+     - random LUTs on every branch, loaded through the write port, random branch enables and
+       cross-term delays, bypass, and full-scale input, bit-exact with the event counts
+   * - ``bank_swaps_under_writes``
+     - 22 commits, each swapping the bank, while new contents are written into the inactive
+       bank. Every pair is bit-exact, and for every swap the pairs around it differ from a
+       deliberately mixed computation (lanes or branches from the other bank), so a pair
+       that mixed banks would be seen. Writes to the selected bank or to a bank still in
+       flight are held and land later in order.
+   * - ``latency_every_mode``
+     - 48 clocks from the marker and from a single impulse in seven modes
+   * - ``reset_mid_traffic``
+     - a reset with writes running and a marker inside the unit, then a write and a sample in
+       the first clock after reset
+   * - ``write_in_first_clock_after_reset``
+     - the write port takes a write to a free bank in the first clock after reset
+
+Pairs in the first 48 clocks after a reset are not compared, except for their marker bit,
+because the actuator's pipeline is not reset and its output is not defined there.
+
+One-chain build
+---------------
+
+``dv/tests/test_top_one_chain.py`` runs the reduced build (``NumChains`` = 1) under the same
+harness. It reuses the register, reset and one-carrier transmit tests, and adds checks that
+the registers of chains 1 to 3 are unmapped, that an import to an absent chain is refused,
+that only chain 0's underflow bits can set, that a write in the first cycle out of reset
+lands, and a capture of chain 0 exported over AXI and compared with the capture model.
+
+Mutants
+-------
+
+The mutants are deliberate test bugs. Each row of ``dv/mutants.tsv`` is a one-line fault on
+a line drawn with ``shuf`` from a unit's RTL, half of them from control logic, with the
+fault chosen from a fixed list of operators by ``scripts/mutants.py draw``. The table was
+committed before any run. ``scripts/mutants.py run`` applies each row to a copy of ``rtl/``
+and runs the row's test against it, which must fail. A build failure or a wall-clock time-out
+does not count as caught, while a test's simulated-time watchdog does. A row whose line moved
+is applied to the nearest line with the same text.
+
+The 30 mutants are shared out per unit: common 2, cfg 3, duc 3, cfr 3, dpd 3, out 2, obs 2,
+align 2, cap 3, adapt 3, coef 2 and dma 2. A unit's share joins the table when its own tests
+first pass, so align, adapt and coef have no rows yet. Row M16 left the table because a later
+change deleted its line, and M24 was drawn in its place.
+
+A mutant that survives gets a new test, or an equivalence proof with eqy whose configuration
+is in ``dv/mutants_equiv``, with the proof noted in the row:
+
+* M10 changes the default of a response struct whose only field is assigned right after, and
+  eqy proves it equivalent.
+* M17 changes ``>`` to ``>=`` in a saturation whose limit is the value it returns, and eqy
+  proves it equivalent.
