@@ -33,29 +33,33 @@ First review
      - A bank is invalid from the import's acceptance to its last write. A commit selecting
        an invalid bank gets PSLVERR, and an import into a bank selected by the committed or
        pending configuration is refused.
-     - cfg unit test (import acceptance and refused commit); planned: top-level commit
-       during a slowed import, formal bank atomicity
+     - cfg unit test ``import_and_banks``; top-level ``dr2_commit_during_slow_import``;
+       planned: formal bank atomicity
    * - DR-3
      - A commit held behind an in-flight marker picked up a later shadow write, so a layout
        went on air that software never committed.
      - high
      - The shadow is copied into a pending struct in the cycle the commit write completes.
        A commit while the pending struct is occupied gets PSLVERR.
-     - cfg unit test; top-level test of two quick commits with shadow writes between them
+     - cfg unit test ``commit_snapshot``; top-level ``quick_commits_dr3``, sample-exact
    * - DR-4
      - A trial is judged against a baseline measured under another configuration.
      - medium
      - A commit changing a chain's carriers, gains or CFR settings rolls back a pending
        trial and clears the baseline, with no reject. A capture crossed by a commit marker
        is discarded and retried.
-     - planned: layout change with adaptation on
+     - the capture part: obs unit test ``obs_marker`` and top-level
+       ``commit_marker_discards_capture``; planned: rollback on a layout change with
+       adaptation on
    * - DR-5
      - Dropped and saturated samples and feedback noise hide a 2 to 3 dB worsening from the
        1 dB guard.
      - high
      - Drop and saturation limits reset to zero, marked samples are skipped by every term
        whose span touches them, and NMSE is corrected by the feedback noise floor.
-     - planned: robustness target test at 30 dB SNR with drops and saturation
+     - the capture part: obs unit test ``obs_dc_marks`` and top-level
+       ``screening_saturated_dropped_flatline`` (zero limits, marks, counts); planned:
+       robustness target test at 30 dB SNR with drops and saturation
    * - DR-6
      - With regularization added first, a single tone passes the small-pivot test.
      - medium
@@ -67,7 +71,8 @@ First review
        reads.
      - medium
      - A new capture length takes effect only when every slot is free.
-     - cap unit test; planned: top-level length change while slots are owned
+     - cap unit test ``test_cap_slots``; top-level ``dr7_length_change_with_owned_slots``
+       (slots held by software and an export; engine ownership planned)
    * - DR-8
      - The Gram and job cycle budgets were understated (348 complex MACs need 22 cycles a
        sample on 16 lanes).
@@ -134,7 +139,7 @@ rule is settled in :doc:`spec/adaptation` and the test is in the test plan.
      - high
      - A bank is invalid from the cycle its import is accepted, including while it waits to
        drain. Commit and import are both APB writes, so they never meet in one cycle.
-     - cfg unit test (commit selecting a bank whose import was accepted)
+     - cfg unit test ``import_and_banks``; top-level ``r2_5_commit_before_import_writes``
    * - R2-6
      - A commit rolls back a trial, but the running job still applies a step measured on
        the rolled-back coefficients.

@@ -1,42 +1,100 @@
 Test plan
 =========
 
-Tests are cocotb testbenches on Verilator, run by ``make test``. Each is self-checking
-against the reference model or an independent Python reference, on fixed seeds, with
-assertions on and random initial state. A test listed as planned has not been written yet.
+Tests are cocotb testbenches on Verilator, run by ``make test`` through pytest. Each is
+self-checking against the reference model or an independent Python reference, on fixed
+seeds, with assertions on, random initial state and a simulated-time watchdog. The tables
+below name the test files. A line marked planned has no test yet.
+
+Unit tests
+----------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 45 25
+   :widths: 28 72
+
+   * - file
+     - cases
+   * - ``dv/units/common``
+     - FIFO order, count and backpressure; both RAM wrappers in behavioural and macro views;
+       synchronizers; delay; magnitude on corners and 220,000 random samples; reciprocal on
+       all 65,536 inputs
+   * - ``dv/units/cfg``
+     - reset values and access types against the header, unmapped addresses, commit snapshot
+       (DR-3), commit timing, import acceptance and bank validity (DR-2, R2-5), commands,
+       counters and interrupts, reset in traffic, both builds
+   * - ``dv/units/duc``
+     - mixed traffic with commits, full scale, reset in traffic, filter response against
+       SciPy, NCO spurs, random configurations
+   * - ``dv/units/cfr``, ``dv/units/out``
+     - exact depth of data and marker, slice loads, saturation, disabled chain, reset in
+       traffic
+   * - ``dv/units/dpd``, ``dv/units/dpd_tb``
+     - the designer's basic test, and the predistorter's own testbench: random LUTs on every
+       branch, bank swaps under writes with a check that no pair mixes banks, latency in
+       every mode, reset in traffic
+   * - ``dv/units/obs``
+     - captures against the real capture memory, DC removal, marks and counts, flatline,
+       ratio window, marker discard and retry, no free slot, reset in a capture
+   * - ``dv/units/cap``, ``dv/units/cap_arb``
+     - memory through every port, slots and DR-7, a PDR proof of the writer levels and
+       deadline, and the arbiter's own testbench against an independent cycle model, with
+       the export share in every window
+   * - ``dv/units/dma``
+     - every export region and length, outstanding bursts, refusals, write and read errors,
+       LUT import, reset in a transfer
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - file
+     - cases
+   * - ``dv/tests/test_top_transmit.py``
+     - one NR carrier in bypass and through an identity LUT, four chains with random
+       configurations, underflow, latency in every mode (with CFR stages on: known issue),
+       layout change, DR-3, image rejection and NCO spurs, register reset values and access
+       types, PSLVERR, reset in traffic, APB in the first cycle after reset
+   * - ``dv/tests/test_top_capture.py``
+     - capture export bit-exact with the loopback, full load at windows of 256 and 4,096
+       with the export share, AXI backpressure and errors, LUT import through the DPD,
+       DR-2, R2-5, DR-7, reset in a capture and an export, screening, marker discard
+   * - ``dv/tests/test_top_one_chain.py``
+     - the reduced build: registers, absent chains, one carrier, reset, capture and export
+   * - ``dv/tests/test_harness.py``
+     - the harness against a stand-in of the top level
+
+Planned
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
    * - area
      - case
-     - status
    * - adaptation
      - delay step at sample 1,200 of a 2,048-sample capture with no baseline (R2-1)
-     - planned
    * - adaptation
-     - 30 dB feedback SNR, unchanged bank and a bank 2 dB worse, judged over several captures
-       (R2-2, DR-5)
-     - planned
+     - 30 dB feedback SNR, unchanged bank and a bank 2 dB worse, judged over several
+       captures (R2-2, DR-5)
    * - adaptation
      - cross term with d = 0 beside memory tap 0, solve not singular (R2-3)
-     - planned
    * - adaptation
      - adaptation switched off while a job writes a bank (R2-4)
-     - planned
    * - adaptation
      - carrier gain commit during correlation aborts the job (R2-6, DR-4)
-     - planned
    * - adaptation
      - rollback after over-power, three failed captures and a PA fault during a trial (DR-1)
-     - planned
    * - adaptation
      - single tone and silence rejected, NR accepted (DR-6)
-     - planned
    * - capture
-     - capture length change while the engine and export own slots (DR-7)
-     - planned at top level
-   * - import
-     - commit during a slowed import (DR-2)
-     - planned at top level
+     - capture length change while the engine owns a slot (DR-7)
+   * - CFR
+     - PAR at 0.01% CCDF and EVM per carrier on two-carrier NR signals
+   * - formal
+     - SymbiYosys proofs of bank atomicity and of the arbiter's no-loss and deadline
+       properties at top level
