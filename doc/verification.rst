@@ -612,3 +612,11 @@ is in ``dv/mutants_equiv``, with the proof noted in the row:
   eqy proves it equivalent.
 * M17 changes ``>`` to ``>=`` in a saturation whose limit is the value it returns, and eqy
   proves it equivalent.
+
+One survivor is waived, of the two the rules allow:
+
+* M12 sets the reset value of the DUC's three-clock strobe delay to ones. The delay refills
+  with the real strobe within three clocks of reset, while every carrier is still inactive
+  and the NCO word is still zero until the first commit, so no output can differ. eqy pairs
+  the register in both designs and reports its next-state functions as different, so it
+  cannot prove this, and a partitioned run did not finish in 15 minutes.

@@ -70,12 +70,19 @@ The test command of CI is `bash .ci/run`.
 
 ## Measured results
 
-Figures below were measured by the named make target on the current RTL.
+Every figure below was measured by `make test` on the current RTL, in the test named.
 
-| figure | target | measured | make target |
+| figure | target | measured | test |
 |---|---|---|---|
-| DUC image rejection, worst class | >= 60 dB | 71.4 dB (class 3) | `make test` (dv/units/duc) |
-| DUC passband ripple, worst class | <= 0.1 dB | 0.041 dB (class 3) | `make test` (dv/units/duc) |
-| NCO spurs | <= -80 dBc | -98.0 dBc | `make test` (dv/units/duc) |
-| carrier-to-DAC latency | fixed in every mode | 688 clocks | `make test` |
-| export share per window | within 2% of the window | exactly the budget in 97 windows | `make test` (dv/units/cap_arb) |
+| DUC image rejection, worst class | >= 60 dB | 71.4 dB (class 3) | `dv/units/duc`, `filter_response` |
+| DUC passband ripple, worst class | <= 0.1 dB | 0.041 dB (class 3) | `dv/units/duc`, `filter_response` |
+| NCO spurs | <= -80 dBc | -98.0 dBc | `dv/units/duc`, `nco_spurs` |
+| image rejection at the DAC port | >= 60 dB | 71.7 dB | `dv/tests/test_top_transmit.py`, `image_rejection_and_nco_spurs` |
+| carrier-to-DAC latency | fixed in every mode | 688 clocks in every mode tested | `dv/tests/test_top_transmit.py`, `latency_*` |
+| capture samples lost at full load | none | none | `dv/tests/test_top_capture.py`, `full_load_window_*` |
+| export share per window at full load | within 2% of the window | exactly the budget in 20 windows of 256 and 5 of 4,096 | `dv/tests/test_top_capture.py`, `full_load_window_*` |
+
+The CFR, predistortion and robustness targets cannot be measured until the peak engine and
+the adaptation are built. The latency with CFR stages switched on is not measured yet,
+because such a commit needs an imported pulse bank. Timing has not been closed: see
+`doc/known_issues.rst`.
