@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := mtp_dfe mtp_dfe_1ch
 
-.PHONY: all lint test elab tables regs clean
+.PHONY: all lint test elab timing tables regs clean
 
 all: lint test elab
 
@@ -26,6 +26,9 @@ elab-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the macro views cannot be read"; exit 1; }
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "$(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) read_slang -DSYNTHESIS -F rtl/$*.f --top mtp_dfe; tcl syn/elab.tcl"
+
+timing:
+	syn/unit_timing.sh
 
 tables:
 	$(PYTHON) scripts/gen_tables.py

@@ -50,3 +50,25 @@ Targets not measured yet
      - Not measurable without adaptation.
    * - Robustness: no committed update worsens NMSE by more than 1 dB
      - Not measurable without adaptation.
+
+Timing
+------
+
+Only a per-unit synthesis with setup timing before layout has been run (``make timing``).
+Every unit meets 2.713 ns there, but the figures have no wire load and an ideal clock, paths
+between units are not timed, and neither hold timing nor the fast corner was checked. The
+layout flow (``make pnr``) and the full-size synthesis (``make synth``) are not written yet.
+
+Tests that fail
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - test
+     - reason
+   * - ``latency_cfr_stage_counts`` (``dv/tests/test_top_transmit.py``)
+     - A commit with one to three CFR stages needs a valid pulse bank, and the pulse store and
+       its import are not built, so the commit is refused. The test is marked as an expected
+       failure and does not fail CI.

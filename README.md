@@ -64,6 +64,7 @@ the macro views used by `make elab`.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | every cocotb and model test under `dv/` through pytest |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
+| `make timing` | per-unit synthesis and setup timing before layout (not part of CI) |
 | `.ci/run` | installs the Python packages into a virtual environment and runs lint, elab, test and the mutants, ending with a count line |
 
 The test command of CI is `bash .ci/run`.
@@ -82,7 +83,12 @@ Every figure below was measured by `make test` on the current RTL, in the test n
 | capture samples lost at full load | none | none | `dv/tests/test_top_capture.py`, `full_load_window_*` |
 | export share per window at full load | within 2% of the window | exactly the budget in 20 windows of 256 and 5 of 4,096 | `dv/tests/test_top_capture.py`, `full_load_window_*` |
 
+`make timing` synthesizes each unit on its own at the ASAP7 slow corner and times it with
+OpenSTA against 2.713 ns. Every unit meets it, the DUC with the least slack (968 ps, one
+coefficient multiply). These figures are before layout, with no wire load and an ideal
+clock, and paths between units are not timed.
+
 The CFR, predistortion and robustness targets cannot be measured until the peak engine and
 the adaptation are built. The latency with CFR stages switched on is not measured yet,
-because such a commit needs an imported pulse bank. Timing has not been closed: see
+because such a commit needs an imported pulse bank. Layout has not been run, see
 `doc/known_issues.rst`.
