@@ -72,3 +72,40 @@ Tests that fail
      - A commit with one to three CFR stages needs a valid pulse bank, and the pulse store and
        its import are not built, so the commit is refused. The test is marked as an expected
        failure and does not fail CI.
+
+Weaknesses
+----------
+
+These were found while building and testing the units. None of them makes a test fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - item
+     - weakness
+   * - capture writer budgets
+     - A writer below its warning line obeys its window budget, so with a budget of 0 the last
+       words of a capture never leave its FIFO and the capture never ends. Software must give
+       each writer a budget of at least 1. Nothing in hardware enforces it.
+   * - capture length change
+     - A new length waits until every slot is free and no allocation is requested in that
+       cycle, so software must stop starting captures for it to take effect.
+   * - predistorter after reset
+     - The actuator pipeline is not reset, so its output and its saturation event are not
+       defined in the first 48 clocks after reset. The output stage keeps the chain
+       disabled then, so nothing reaches the DAC port.
+   * - register file unit test
+     - Its Python model was written with the RTL by the same designer, so it is not an
+       independent check. The top-level register tests were written from the register map
+       alone.
+   * - arbiter in Verilator
+     - Verilator reports a false combinational loop (UNOPTFLAT) through the budget-blocked
+       vector of the arbiter when building the testbenches. Yosys finds no loop in
+       ``make elab``. It slows simulation only.
+   * - harness AXI memory
+     - The AXI4 subordinate model does not check address alignment, write strobes, cache or
+       protection bits, or ID ordering, and it returns responses in order.
+   * - adaptation reader
+     - The adaptation reader of the capture memory is tied idle, so no test has all four
+       requesters active.
