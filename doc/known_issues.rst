@@ -92,9 +92,9 @@ These were found while building and testing the units. None of them makes a test
      - A new length waits until every slot is free and no allocation is requested in that
        cycle, so software must stop starting captures for it to take effect.
    * - predistorter after reset
-     - The actuator pipeline is not reset, so its output and its saturation event are not
-       defined in the first 48 clocks after reset. The output stage keeps the chain
-       disabled then, so nothing reaches the DAC port.
+     - The actuator pipeline is not reset, so its output is not defined in the first 48
+       clocks after reset. The reset configuration is bypass, which counts no saturation,
+       and the output stage keeps the chain disabled then, so nothing reaches the DAC port.
    * - register file unit test
      - Its Python model was written with the RTL by the same designer, so it is not an
        independent check. The top-level register tests were written from the register map
