@@ -126,7 +126,7 @@ module mtp_cfr_stage
     end
   end
 
-  assign filled = fill_q == FillW'(Depth);
+  assign filled      = fill_q == FillW'(Depth);
 
   assign dout.marker = marker_out;
   assign dout.s      = filled ? delayed_q : '0;

@@ -114,19 +114,19 @@ package mtp_pkg;
   } mtp_cfr_stage_cfg_t;
 
   typedef struct packed {
-    logic [1:0]                          stages;
+    logic [1:0]                         stages;
     mtp_cfr_stage_cfg_t [CfrStages-1:0] stage;
-    logic                                clip_enable;
-    logic [SampleW-1:0]                  clip_threshold;
-    logic                                pulse_bank;
+    logic                               clip_enable;
+    logic [SampleW-1:0]                 clip_threshold;
+    logic                               pulse_bank;
   } mtp_cfr_cfg_t;
 
   typedef struct packed {
-    logic                                  bypass;
-    logic                                  lut_bank;
-    logic [DpdBranches-1:0]                branch_en;
-    logic [DpdMemBranches-1:0][1:0]        cross_d;
-    logic [DpdMemBranches-1:0][1:0]        cross_e;
+    logic                           bypass;
+    logic                           lut_bank;
+    logic [DpdBranches-1:0]         branch_en;
+    logic [DpdMemBranches-1:0][1:0] cross_d;
+    logic [DpdMemBranches-1:0][1:0] cross_e;
   } mtp_dpd_cfg_t;
 
   typedef struct packed {
@@ -139,19 +139,19 @@ package mtp_pkg;
   } mtp_out_cfg_t;
 
   typedef struct packed {
-    logic                             enable;
-    logic [23:0]                      interval;
-    logic [DpdBranches-1:0][2:0]      order;
-    logic [7:0]                       mu;
+    logic                        enable;
+    logic [23:0]                 interval;
+    logic [DpdBranches-1:0][2:0] order;
+    logic [7:0]                  mu;
   } mtp_adapt_chain_cfg_t;
 
   typedef struct packed {
-    logic                                     enable;
-    mtp_carrier_cfg_t [CarriersPerChain-1:0]  carrier;
-    mtp_cfr_cfg_t                             cfr;
-    mtp_dpd_cfg_t                             dpd;
-    mtp_out_cfg_t                             out;
-    mtp_adapt_chain_cfg_t                     adapt;
+    logic                                    enable;
+    mtp_carrier_cfg_t [CarriersPerChain-1:0] carrier;
+    mtp_cfr_cfg_t                            cfr;
+    mtp_dpd_cfg_t                            dpd;
+    mtp_out_cfg_t                            out;
+    mtp_adapt_chain_cfg_t                    adapt;
   } mtp_chain_cfg_t;
 
   typedef struct packed {
@@ -162,7 +162,7 @@ package mtp_pkg;
     logic [15:0] drop_limit;
     logic [15:0] ratio_lo;
     logic [15:0] ratio_hi;
-    logic [3:0]  dc_shift;
+    logic [3:0] dc_shift;
   } mtp_obs_cfg_t;
 
   typedef struct packed {
@@ -174,7 +174,7 @@ package mtp_pkg;
   } mtp_adapt_cfg_t;
 
   typedef struct packed {
-    logic [ArbWindowW-1:0]                   window;
+    logic [ArbWindowW-1:0]                    window;
     logic [CapRequesters-1:0][ArbBudgetW-1:0] budget;
     logic [CapRequesters-1:0][ArbWeightW-1:0] weight;
   } mtp_arb_cfg_t;
@@ -194,9 +194,7 @@ package mtp_pkg;
     logic [CapWordW-1:0] wdata;
   } mtp_cap_req_t;
 
-  typedef struct packed {
-    logic [CapWordW-1:0] rdata;
-  } mtp_cap_rsp_t;
+  typedef struct packed {logic [CapWordW-1:0] rdata;} mtp_cap_rsp_t;
 
   // Adaptation job
   typedef struct packed {
@@ -208,19 +206,19 @@ package mtp_pkg;
 
   // LUT write, one complex entry of one branch
   typedef struct packed {
-    logic [ChainIdxW-1:0]            chain;
-    logic                            bank;
-    logic [$clog2(DpdBranches)-1:0]  branch;
-    logic [LutIdxW-1:0]              entry;
-    mtp_iq_t                         gain;
+    logic [ChainIdxW-1:0]           chain;
+    logic                           bank;
+    logic [$clog2(DpdBranches)-1:0] branch;
+    logic [LutIdxW-1:0]             entry;
+    mtp_iq_t                        gain;
   } mtp_lut_wr_t;
 
   // Pulse store write, one row of eight taps
   typedef struct packed {
-    logic [ChainIdxW-1:0]          chain;
-    logic                          bank;
-    logic [$clog2(PulseRows)-1:0]  row;
-    logic [PulseRowW-1:0]          data;
+    logic [ChainIdxW-1:0]         chain;
+    logic                         bank;
+    logic [$clog2(PulseRows)-1:0] row;
+    logic [PulseRowW-1:0]         data;
   } mtp_pulse_wr_t;
 
   // AXI4 channels
@@ -305,24 +303,24 @@ package mtp_pkg;
 
   // Status back to the register file; done and error fields are one-clock pulses
   typedef struct packed {
-    logic                 cap_busy;
-    logic                 cap_done;
-    logic                 cap_fail;
-    logic                 cap_discard;
-    logic [CapSlotW-1:0]  cap_slot;
-    logic [15:0]          cap_sat_count;
-    logic [15:0]          cap_drop_count;
-    logic [47:0]          cap_ref_power;
-    logic [47:0]          cap_fb_power;
-    logic                 cap_flat;
-    logic [3:0]           slot_free;
-    logic                 exp_busy;
-    logic                 exp_done;
-    logic                 exp_error;
-    logic                 exp_refused;
-    logic                 imp_busy;
-    logic                 imp_done;
-    logic                 imp_error;
+    logic                cap_busy;
+    logic                cap_done;
+    logic                cap_fail;
+    logic                cap_discard;
+    logic [CapSlotW-1:0] cap_slot;
+    logic [15:0]         cap_sat_count;
+    logic [15:0]         cap_drop_count;
+    logic [47:0]         cap_ref_power;
+    logic [47:0]         cap_fb_power;
+    logic                cap_flat;
+    logic [3:0]          slot_free;
+    logic                exp_busy;
+    logic                exp_done;
+    logic                exp_error;
+    logic                exp_refused;
+    logic                imp_busy;
+    logic                imp_done;
+    logic                imp_error;
   } mtp_cmd_status_t;
 
 endpackage

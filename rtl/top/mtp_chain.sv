@@ -2,33 +2,33 @@
 module mtp_chain
   import mtp_pkg::*;
 (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                                   strobe,
-  input  logic                                   marker,
-  input  mtp_chain_cfg_t                         chain_cfg,
+    input logic           strobe,
+    input logic           marker,
+    input mtp_chain_cfg_t chain_cfg,
 
-  input  logic [CarriersPerChain-1:0][31:0]      car_tdata,
-  input  logic [CarriersPerChain-1:0]            car_tvalid,
-  output logic [CarriersPerChain-1:0]            car_tready,
+    input  logic [CarriersPerChain-1:0][31:0] car_tdata,
+    input  logic [CarriersPerChain-1:0]       car_tvalid,
+    output logic [CarriersPerChain-1:0]       car_tready,
 
-  input  logic                                   lut_wr_valid,
-  output logic                                   lut_wr_ready,
-  input  mtp_lut_wr_t                            lut_wr,
+    input  logic        lut_wr_valid,
+    output logic        lut_wr_ready,
+    input  mtp_lut_wr_t lut_wr,
 
-  output mtp_tx_pair_t                           ref_pair,
+    output mtp_tx_pair_t ref_pair,
 
-  output logic [63:0]                            dac_data,
-  output logic                                   dac_valid,
+    output logic [63:0] dac_data,
+    output logic        dac_valid,
 
-  output logic [CarriersPerChain-1:0]            underflow_event,
-  output logic                                   sum_sat_event,
-  output logic [CfrStages-1:0]                   cfr_miss_event,
-  output logic                                   clip_event,
-  output logic                                   hb_sat_event,
-  output logic [1:0]                             dpd_sat_event,
-  output logic [1:0]                             out_sat_event
+    output logic [CarriersPerChain-1:0] underflow_event,
+    output logic                        sum_sat_event,
+    output logic [       CfrStages-1:0] cfr_miss_event,
+    output logic                        clip_event,
+    output logic                        hb_sat_event,
+    output logic [                 1:0] dpd_sat_event,
+    output logic [                 1:0] out_sat_event
 );
 
   mtp_tx_sample_t composite;
@@ -37,54 +37,54 @@ module mtp_chain
 
   // Upconversion
   mtp_duc u_duc (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .strobe         (strobe),
-    .marker         (marker),
-    .chain_cfg      (chain_cfg),
-    .car_tdata      (car_tdata),
-    .car_tvalid     (car_tvalid),
-    .car_tready     (car_tready),
-    .composite      (composite),
-    .underflow_event(underflow_event),
-    .sum_sat_event  (sum_sat_event)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .strobe         (strobe),
+      .marker         (marker),
+      .chain_cfg      (chain_cfg),
+      .car_tdata      (car_tdata),
+      .car_tvalid     (car_tvalid),
+      .car_tready     (car_tready),
+      .composite      (composite),
+      .underflow_event(underflow_event),
+      .sum_sat_event  (sum_sat_event)
   );
 
   // Crest reduction
   mtp_cfr u_cfr (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .din       (composite),
-    .chain_cfg (chain_cfg),
-    .dout      (crest_reduced),
-    .miss_event(cfr_miss_event),
-    .clip_event(clip_event)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .din       (composite),
+      .chain_cfg (chain_cfg),
+      .dout      (crest_reduced),
+      .miss_event(cfr_miss_event),
+      .clip_event(clip_event)
   );
 
   // Interpolation and predistortion
   mtp_dpd u_dpd (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .composite    (crest_reduced),
-    .chain_cfg    (chain_cfg),
-    .pair         (predistorted),
-    .ref_pair     (ref_pair),
-    .lut_wr_valid (lut_wr_valid),
-    .lut_wr_ready (lut_wr_ready),
-    .lut_wr       (lut_wr),
-    .hb_sat_event (hb_sat_event),
-    .dpd_sat_event(dpd_sat_event)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .composite    (crest_reduced),
+      .chain_cfg    (chain_cfg),
+      .pair         (predistorted),
+      .ref_pair     (ref_pair),
+      .lut_wr_valid (lut_wr_valid),
+      .lut_wr_ready (lut_wr_ready),
+      .lut_wr       (lut_wr),
+      .hb_sat_event (hb_sat_event),
+      .dpd_sat_event(dpd_sat_event)
   );
 
   // Output stage
   mtp_out u_out (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .din          (predistorted),
-    .chain_cfg    (chain_cfg),
-    .dac_data     (dac_data),
-    .dac_valid    (dac_valid),
-    .out_sat_event(out_sat_event)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .din          (predistorted),
+      .chain_cfg    (chain_cfg),
+      .dac_data     (dac_data),
+      .dac_valid    (dac_valid),
+      .out_sat_event(out_sat_event)
   );
 
 endmodule

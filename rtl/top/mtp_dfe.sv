@@ -8,80 +8,80 @@
 module mtp_dfe
   import mtp_pkg::*;
 #(
-  parameter int unsigned NumChains = 4
+    parameter int unsigned NumChains = 4
 ) (
-  input  logic                                           clk,
-  input  logic                                           rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Carrier inputs, port index chain * 2 + carrier
-  input  logic [NumChains*CarriersPerChain-1:0][31:0]    car_tdata,
-  input  logic [NumChains*CarriersPerChain-1:0]          car_tvalid,
-  output logic [NumChains*CarriersPerChain-1:0]          car_tready,
+    // Carrier inputs, port index chain * 2 + carrier
+    input  logic [NumChains*CarriersPerChain-1:0][31:0] car_tdata,
+    input  logic [NumChains*CarriersPerChain-1:0]       car_tvalid,
+    output logic [NumChains*CarriersPerChain-1:0]       car_tready,
 
-  // DAC ports
-  output logic [NumChains-1:0][63:0]                     dac_data,
-  output logic [NumChains-1:0]                           dac_valid,
+    // DAC ports
+    output logic [NumChains-1:0][63:0] dac_data,
+    output logic [NumChains-1:0]       dac_valid,
 
-  // Observation receiver
-  input  logic [4*FeedbackW-1:0]                         fb_data,
-  input  logic                                           fb_valid,
-  output logic [ChainIdxW-1:0]                           obs_sel,
+    // Observation receiver
+    input  logic [4*FeedbackW-1:0] fb_data,
+    input  logic                   fb_valid,
+    output logic [  ChainIdxW-1:0] obs_sel,
 
-  // APB4 subordinate
-  input  logic [ApbAddrW-1:0]                            paddr,
-  input  logic                                           psel,
-  input  logic                                           penable,
-  input  logic                                           pwrite,
-  input  logic [ApbDataW-1:0]                            pwdata,
-  input  logic [ApbDataW/8-1:0]                          pstrb,
-  input  logic [2:0]                                     pprot,
-  output logic                                           pready,
-  output logic [ApbDataW-1:0]                            prdata,
-  output logic                                           pslverr,
+    // APB4 subordinate
+    input  logic [  ApbAddrW-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [  ApbDataW-1:0] pwdata,
+    input  logic [ApbDataW/8-1:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic                  pready,
+    output logic [  ApbDataW-1:0] prdata,
+    output logic                  pslverr,
 
-  // AXI4 manager, write channels
-  output logic [AxiIdW-1:0]                              m_axi_awid,
-  output logic [AxiAddrW-1:0]                            m_axi_awaddr,
-  output logic [AxiLenW-1:0]                             m_axi_awlen,
-  output logic [2:0]                                     m_axi_awsize,
-  output logic [1:0]                                     m_axi_awburst,
-  output logic [3:0]                                     m_axi_awcache,
-  output logic [2:0]                                     m_axi_awprot,
-  output logic                                           m_axi_awvalid,
-  input  logic                                           m_axi_awready,
-  output logic [AxiDataW-1:0]                            m_axi_wdata,
-  output logic [AxiStrbW-1:0]                            m_axi_wstrb,
-  output logic                                           m_axi_wlast,
-  output logic                                           m_axi_wvalid,
-  input  logic                                           m_axi_wready,
-  input  logic [AxiIdW-1:0]                              m_axi_bid,
-  input  logic [1:0]                                     m_axi_bresp,
-  input  logic                                           m_axi_bvalid,
-  output logic                                           m_axi_bready,
+    // AXI4 manager, write channels
+    output logic [  AxiIdW-1:0] m_axi_awid,
+    output logic [AxiAddrW-1:0] m_axi_awaddr,
+    output logic [ AxiLenW-1:0] m_axi_awlen,
+    output logic [         2:0] m_axi_awsize,
+    output logic [         1:0] m_axi_awburst,
+    output logic [         3:0] m_axi_awcache,
+    output logic [         2:0] m_axi_awprot,
+    output logic                m_axi_awvalid,
+    input  logic                m_axi_awready,
+    output logic [AxiDataW-1:0] m_axi_wdata,
+    output logic [AxiStrbW-1:0] m_axi_wstrb,
+    output logic                m_axi_wlast,
+    output logic                m_axi_wvalid,
+    input  logic                m_axi_wready,
+    input  logic [  AxiIdW-1:0] m_axi_bid,
+    input  logic [         1:0] m_axi_bresp,
+    input  logic                m_axi_bvalid,
+    output logic                m_axi_bready,
 
-  // AXI4 manager, read channels
-  output logic [AxiIdW-1:0]                              m_axi_arid,
-  output logic [AxiAddrW-1:0]                            m_axi_araddr,
-  output logic [AxiLenW-1:0]                             m_axi_arlen,
-  output logic [2:0]                                     m_axi_arsize,
-  output logic [1:0]                                     m_axi_arburst,
-  output logic [3:0]                                     m_axi_arcache,
-  output logic [2:0]                                     m_axi_arprot,
-  output logic                                           m_axi_arvalid,
-  input  logic                                           m_axi_arready,
-  input  logic [AxiIdW-1:0]                              m_axi_rid,
-  input  logic [AxiDataW-1:0]                            m_axi_rdata,
-  input  logic [1:0]                                     m_axi_rresp,
-  input  logic                                           m_axi_rlast,
-  input  logic                                           m_axi_rvalid,
-  output logic                                           m_axi_rready,
+    // AXI4 manager, read channels
+    output logic [  AxiIdW-1:0] m_axi_arid,
+    output logic [AxiAddrW-1:0] m_axi_araddr,
+    output logic [ AxiLenW-1:0] m_axi_arlen,
+    output logic [         2:0] m_axi_arsize,
+    output logic [         1:0] m_axi_arburst,
+    output logic [         3:0] m_axi_arcache,
+    output logic [         2:0] m_axi_arprot,
+    output logic                m_axi_arvalid,
+    input  logic                m_axi_arready,
+    input  logic [  AxiIdW-1:0] m_axi_rid,
+    input  logic [AxiDataW-1:0] m_axi_rdata,
+    input  logic [         1:0] m_axi_rresp,
+    input  logic                m_axi_rlast,
+    input  logic                m_axi_rvalid,
+    output logic                m_axi_rready,
 
-  // PA control
-  output logic [NumChains-1:0]                           pa_en,
-  output logic [NumChains-1:0][15:0]                     pa_ramp,
-  input  logic [NumChains-1:0]                           pa_fault,
+    // PA control
+    output logic [NumChains-1:0]       pa_en,
+    output logic [NumChains-1:0][15:0] pa_ramp,
+    input  logic [NumChains-1:0]       pa_fault,
 
-  output logic                                           irq
+    output logic irq
 );
 
   // Per-chain events
@@ -98,17 +98,17 @@ module mtp_dfe
   chain_events_t [NumChains-1:0] chain_events;
 
   // LUT writes toward the chains
-  logic [NumChains-1:0] lut_wr_valid;
-  logic [NumChains-1:0] lut_wr_ready;
-  mtp_lut_wr_t          lut_wr;
+  logic          [NumChains-1:0] lut_wr_valid;
+  logic          [NumChains-1:0] lut_wr_ready;
+  mtp_lut_wr_t                   lut_wr;
 
   // Reset release
-  logic rst_sync_n;
+  logic                          rst_sync_n;
 
   mtp_rst_sync u_rst_sync (
-    .clk      (clk),
-    .rst_n_in (rst_n),
-    .rst_n_out(rst_sync_n)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
   );
 
   // Register file and commit
@@ -121,28 +121,28 @@ module mtp_dfe
   mtp_bank_use_t   bank_use;
 
   mtp_cfg #(
-    .NumChains(NumChains)
+      .NumChains(NumChains)
   ) u_cfg (
-    .clk       (clk),
-    .rst_n     (rst_sync_n),
-    .paddr     (paddr),
-    .psel      (psel),
-    .penable   (penable),
-    .pwrite    (pwrite),
-    .pwdata    (pwdata),
-    .pstrb     (pstrb),
-    .pprot     (pprot),
-    .pready    (pready),
-    .prdata    (prdata),
-    .pslverr   (pslverr),
-    .cfg       (cfg),
-    .strobe    (strobe),
-    .marker    (marker),
-    .events    (events),
-    .cmd       (cmd),
-    .cmd_status(cmd_status),
-    .bank_use  (bank_use),
-    .irq       (irq)
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .pready    (pready),
+      .prdata    (prdata),
+      .pslverr   (pslverr),
+      .cfg       (cfg),
+      .strobe    (strobe),
+      .marker    (marker),
+      .events    (events),
+      .cmd       (cmd),
+      .cmd_status(cmd_status),
+      .bank_use  (bank_use),
+      .irq       (irq)
   );
 
   // Transmit chains
@@ -163,136 +163,136 @@ module mtp_dfe
 
   for (genvar c = 0; c < NumChains; c++) begin : g_chain
     mtp_chain u_chain (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .strobe         (strobe),
-      .marker         (marker),
-      .chain_cfg      (cfg.chain[c]),
-      .car_tdata      (car_tdata[c*CarriersPerChain+:CarriersPerChain]),
-      .car_tvalid     (car_tvalid[c*CarriersPerChain+:CarriersPerChain]),
-      .car_tready     (car_tready[c*CarriersPerChain+:CarriersPerChain]),
-      .lut_wr_valid   (lut_wr_valid[c]),
-      .lut_wr_ready   (lut_wr_ready[c]),
-      .lut_wr         (lut_wr),
-      .ref_pair       (ref_pairs[c]),
-      .dac_data       (dac_data[c]),
-      .dac_valid      (dac_valid[c]),
-      .underflow_event(chain_events[c].underflow),
-      .sum_sat_event  (chain_events[c].sum_sat),
-      .cfr_miss_event (chain_events[c].cfr_miss),
-      .clip_event     (chain_events[c].clip),
-      .hb_sat_event   (chain_events[c].hb_sat),
-      .dpd_sat_event  (chain_events[c].dpd_sat),
-      .out_sat_event  (chain_events[c].out_sat)
+        .clk            (clk),
+        .rst_n          (rst_sync_n),
+        .strobe         (strobe),
+        .marker         (marker),
+        .chain_cfg      (cfg.chain[c]),
+        .car_tdata      (car_tdata[c*CarriersPerChain+:CarriersPerChain]),
+        .car_tvalid     (car_tvalid[c*CarriersPerChain+:CarriersPerChain]),
+        .car_tready     (car_tready[c*CarriersPerChain+:CarriersPerChain]),
+        .lut_wr_valid   (lut_wr_valid[c]),
+        .lut_wr_ready   (lut_wr_ready[c]),
+        .lut_wr         (lut_wr),
+        .ref_pair       (ref_pairs[c]),
+        .dac_data       (dac_data[c]),
+        .dac_valid      (dac_valid[c]),
+        .underflow_event(chain_events[c].underflow),
+        .sum_sat_event  (chain_events[c].sum_sat),
+        .cfr_miss_event (chain_events[c].cfr_miss),
+        .clip_event     (chain_events[c].clip),
+        .hb_sat_event   (chain_events[c].hb_sat),
+        .dpd_sat_event  (chain_events[c].dpd_sat),
+        .out_sat_event  (chain_events[c].out_sat)
     );
   end
 
   // Observation path
-  logic                  ref_push_valid;
-  mtp_cap_req_t          ref_push;
-  logic                  fb_push_valid;
-  mtp_cap_req_t          fb_push;
-  logic [CapLevelW-1:0]  ref_level;
-  logic [CapLevelW-1:0]  fb_level;
-  logic                  alloc_valid;
-  logic                  alloc_ok;
-  logic [CapSlotW-1:0]   alloc_slot;
-  logic                  cap_end_valid;
-  logic [CapSlotW-1:0]   cap_end_slot;
-  logic                  cap_end_keep;
-  logic [CapLenW-1:0]    eff_len;
-  logic [CapSlots-1:0]   slot_free;
+  logic                         ref_push_valid;
+  mtp_cap_req_t                 ref_push;
+  logic                         fb_push_valid;
+  mtp_cap_req_t                 fb_push;
+  logic         [CapLevelW-1:0] ref_level;
+  logic         [CapLevelW-1:0] fb_level;
+  logic                         alloc_valid;
+  logic                         alloc_ok;
+  logic         [ CapSlotW-1:0] alloc_slot;
+  logic                         cap_end_valid;
+  logic         [ CapSlotW-1:0] cap_end_slot;
+  logic                         cap_end_keep;
+  logic         [  CapLenW-1:0] eff_len;
+  logic         [ CapSlots-1:0] slot_free;
 
   mtp_obs #(
-    .NumChains(NumChains)
+      .NumChains(NumChains)
   ) u_obs (
-    .clk           (clk),
-    .rst_n         (rst_sync_n),
-    .obs_cfg       (cfg.obs),
-    .cap_start     (cmd.cap_start),
-    .cap_chain     (cmd.cap_chain),
-    .ref_pairs     (ref_pairs),
-    .fb_data       (fb_data),
-    .fb_valid      (fb_valid),
-    .obs_sel       (obs_sel),
-    .ref_push_valid(ref_push_valid),
-    .ref_push      (ref_push),
-    .fb_push_valid (fb_push_valid),
-    .fb_push       (fb_push),
-    .ref_level     (ref_level),
-    .fb_level      (fb_level),
-    .alloc_valid   (alloc_valid),
-    .alloc_ok      (alloc_ok),
-    .alloc_slot    (alloc_slot),
-    .cap_end_valid (cap_end_valid),
-    .cap_end_slot  (cap_end_slot),
-    .cap_end_keep  (cap_end_keep),
-    .eff_len       (eff_len),
-    .cap_busy      (cmd_status.cap_busy),
-    .cap_done      (cmd_status.cap_done),
-    .cap_fail      (cmd_status.cap_fail),
-    .cap_discard   (cmd_status.cap_discard),
-    .cap_slot      (cmd_status.cap_slot),
-    .cap_sat_count (cmd_status.cap_sat_count),
-    .cap_drop_count(cmd_status.cap_drop_count),
-    .cap_ref_power (cmd_status.cap_ref_power),
-    .cap_fb_power  (cmd_status.cap_fb_power),
-    .cap_flat      (cmd_status.cap_flat)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .obs_cfg       (cfg.obs),
+      .cap_start     (cmd.cap_start),
+      .cap_chain     (cmd.cap_chain),
+      .ref_pairs     (ref_pairs),
+      .fb_data       (fb_data),
+      .fb_valid      (fb_valid),
+      .obs_sel       (obs_sel),
+      .ref_push_valid(ref_push_valid),
+      .ref_push      (ref_push),
+      .fb_push_valid (fb_push_valid),
+      .fb_push       (fb_push),
+      .ref_level     (ref_level),
+      .fb_level      (fb_level),
+      .alloc_valid   (alloc_valid),
+      .alloc_ok      (alloc_ok),
+      .alloc_slot    (alloc_slot),
+      .cap_end_valid (cap_end_valid),
+      .cap_end_slot  (cap_end_slot),
+      .cap_end_keep  (cap_end_keep),
+      .eff_len       (eff_len),
+      .cap_busy      (cmd_status.cap_busy),
+      .cap_done      (cmd_status.cap_done),
+      .cap_fail      (cmd_status.cap_fail),
+      .cap_discard   (cmd_status.cap_discard),
+      .cap_slot      (cmd_status.cap_slot),
+      .cap_sat_count (cmd_status.cap_sat_count),
+      .cap_drop_count(cmd_status.cap_drop_count),
+      .cap_ref_power (cmd_status.cap_ref_power),
+      .cap_fb_power  (cmd_status.cap_fb_power),
+      .cap_flat      (cmd_status.cap_flat)
   );
 
   // Capture memory and arbiter
-  logic                  adapt_req_valid;
-  logic                  adapt_req_ready;
-  mtp_cap_req_t          adapt_req;
-  logic                  adapt_rsp_valid;
-  mtp_cap_rsp_t          adapt_rsp;
-  logic                  exp_req_valid;
-  logic                  exp_req_ready;
-  mtp_cap_req_t          exp_req;
-  logic                  exp_rsp_valid;
-  mtp_cap_rsp_t          exp_rsp;
-  logic                  exp_acquire_valid;
-  logic [CapSlotW-1:0]   exp_acquire_slot;
-  logic                  exp_acquire_ok;
-  logic                  exp_release_valid;
-  logic [CapSlotW-1:0]   exp_release_slot;
+  logic                        adapt_req_valid;
+  logic                        adapt_req_ready;
+  mtp_cap_req_t                adapt_req;
+  logic                        adapt_rsp_valid;
+  mtp_cap_rsp_t                adapt_rsp;
+  logic                        exp_req_valid;
+  logic                        exp_req_ready;
+  mtp_cap_req_t                exp_req;
+  logic                        exp_rsp_valid;
+  mtp_cap_rsp_t                exp_rsp;
+  logic                        exp_acquire_valid;
+  logic         [CapSlotW-1:0] exp_acquire_slot;
+  logic                        exp_acquire_ok;
+  logic                        exp_release_valid;
+  logic         [CapSlotW-1:0] exp_release_slot;
 
   mtp_cap u_cap (
-    .clk               (clk),
-    .rst_n             (rst_sync_n),
-    .arb_cfg           (cfg.arb),
-    .cap_len           (cfg.obs.cap_len),
-    .ref_push_valid    (ref_push_valid),
-    .ref_push          (ref_push),
-    .fb_push_valid     (fb_push_valid),
-    .fb_push           (fb_push),
-    .ref_level         (ref_level),
-    .fb_level          (fb_level),
-    .adapt_req_valid   (adapt_req_valid),
-    .adapt_req_ready   (adapt_req_ready),
-    .adapt_req         (adapt_req),
-    .adapt_rsp_valid   (adapt_rsp_valid),
-    .adapt_rsp         (adapt_rsp),
-    .exp_req_valid     (exp_req_valid),
-    .exp_req_ready     (exp_req_ready),
-    .exp_req           (exp_req),
-    .exp_rsp_valid     (exp_rsp_valid),
-    .exp_rsp           (exp_rsp),
-    .alloc_valid       (alloc_valid),
-    .alloc_ok          (alloc_ok),
-    .alloc_slot        (alloc_slot),
-    .cap_end_valid     (cap_end_valid),
-    .cap_end_slot      (cap_end_slot),
-    .cap_end_keep      (cap_end_keep),
-    .hold_release_valid(cmd.slot_release),
-    .hold_release_slot (cmd.slot_release_idx),
-    .exp_acquire_valid (exp_acquire_valid),
-    .exp_acquire_slot  (exp_acquire_slot),
-    .exp_acquire_ok    (exp_acquire_ok),
-    .exp_release_valid (exp_release_valid),
-    .exp_release_slot  (exp_release_slot),
-    .slot_free         (slot_free),
-    .eff_len           (eff_len)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .arb_cfg           (cfg.arb),
+      .cap_len           (cfg.obs.cap_len),
+      .ref_push_valid    (ref_push_valid),
+      .ref_push          (ref_push),
+      .fb_push_valid     (fb_push_valid),
+      .fb_push           (fb_push),
+      .ref_level         (ref_level),
+      .fb_level          (fb_level),
+      .adapt_req_valid   (adapt_req_valid),
+      .adapt_req_ready   (adapt_req_ready),
+      .adapt_req         (adapt_req),
+      .adapt_rsp_valid   (adapt_rsp_valid),
+      .adapt_rsp         (adapt_rsp),
+      .exp_req_valid     (exp_req_valid),
+      .exp_req_ready     (exp_req_ready),
+      .exp_req           (exp_req),
+      .exp_rsp_valid     (exp_rsp_valid),
+      .exp_rsp           (exp_rsp),
+      .alloc_valid       (alloc_valid),
+      .alloc_ok          (alloc_ok),
+      .alloc_slot        (alloc_slot),
+      .cap_end_valid     (cap_end_valid),
+      .cap_end_slot      (cap_end_slot),
+      .cap_end_keep      (cap_end_keep),
+      .hold_release_valid(cmd.slot_release),
+      .hold_release_slot (cmd.slot_release_idx),
+      .exp_acquire_valid (exp_acquire_valid),
+      .exp_acquire_slot  (exp_acquire_slot),
+      .exp_acquire_ok    (exp_acquire_ok),
+      .exp_release_valid (exp_release_valid),
+      .exp_release_slot  (exp_release_slot),
+      .slot_free         (slot_free),
+      .eff_len           (eff_len)
   );
 
   assign cmd_status.slot_free = slot_free;
@@ -303,65 +303,65 @@ module mtp_dfe
 
   // AXI4 manager: capture export and table import
   mtp_dma #(
-    .NumChains(NumChains)
+      .NumChains(NumChains)
   ) u_dma (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .m_axi_awid       (m_axi_awid),
-    .m_axi_awaddr     (m_axi_awaddr),
-    .m_axi_awlen      (m_axi_awlen),
-    .m_axi_awsize     (m_axi_awsize),
-    .m_axi_awburst    (m_axi_awburst),
-    .m_axi_awcache    (m_axi_awcache),
-    .m_axi_awprot     (m_axi_awprot),
-    .m_axi_awvalid    (m_axi_awvalid),
-    .m_axi_awready    (m_axi_awready),
-    .m_axi_wdata      (m_axi_wdata),
-    .m_axi_wstrb      (m_axi_wstrb),
-    .m_axi_wlast      (m_axi_wlast),
-    .m_axi_wvalid     (m_axi_wvalid),
-    .m_axi_wready     (m_axi_wready),
-    .m_axi_bid        (m_axi_bid),
-    .m_axi_bresp      (m_axi_bresp),
-    .m_axi_bvalid     (m_axi_bvalid),
-    .m_axi_bready     (m_axi_bready),
-    .m_axi_arid       (m_axi_arid),
-    .m_axi_araddr     (m_axi_araddr),
-    .m_axi_arlen      (m_axi_arlen),
-    .m_axi_arsize     (m_axi_arsize),
-    .m_axi_arburst    (m_axi_arburst),
-    .m_axi_arcache    (m_axi_arcache),
-    .m_axi_arprot     (m_axi_arprot),
-    .m_axi_arvalid    (m_axi_arvalid),
-    .m_axi_arready    (m_axi_arready),
-    .m_axi_rid        (m_axi_rid),
-    .m_axi_rdata      (m_axi_rdata),
-    .m_axi_rresp      (m_axi_rresp),
-    .m_axi_rlast      (m_axi_rlast),
-    .m_axi_rvalid     (m_axi_rvalid),
-    .m_axi_rready     (m_axi_rready),
-    .cmd              (cmd),
-    .exp_busy         (cmd_status.exp_busy),
-    .exp_done         (cmd_status.exp_done),
-    .exp_error        (cmd_status.exp_error),
-    .exp_refused      (cmd_status.exp_refused),
-    .imp_busy         (cmd_status.imp_busy),
-    .imp_done         (cmd_status.imp_done),
-    .imp_error        (cmd_status.imp_error),
-    .eff_len          (eff_len),
-    .exp_req_valid    (exp_req_valid),
-    .exp_req_ready    (exp_req_ready),
-    .exp_req          (exp_req),
-    .exp_rsp_valid    (exp_rsp_valid),
-    .exp_rsp          (exp_rsp),
-    .exp_acquire_valid(exp_acquire_valid),
-    .exp_acquire_slot (exp_acquire_slot),
-    .exp_acquire_ok   (exp_acquire_ok),
-    .exp_release_valid(exp_release_valid),
-    .exp_release_slot (exp_release_slot),
-    .lut_wr_valid     (lut_wr_valid),
-    .lut_wr_ready     (lut_wr_ready),
-    .lut_wr           (lut_wr)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_arid       (m_axi_arid),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_arcache    (m_axi_arcache),
+      .m_axi_arprot     (m_axi_arprot),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready),
+      .cmd              (cmd),
+      .exp_busy         (cmd_status.exp_busy),
+      .exp_done         (cmd_status.exp_done),
+      .exp_error        (cmd_status.exp_error),
+      .exp_refused      (cmd_status.exp_refused),
+      .imp_busy         (cmd_status.imp_busy),
+      .imp_done         (cmd_status.imp_done),
+      .imp_error        (cmd_status.imp_error),
+      .eff_len          (eff_len),
+      .exp_req_valid    (exp_req_valid),
+      .exp_req_ready    (exp_req_ready),
+      .exp_req          (exp_req),
+      .exp_rsp_valid    (exp_rsp_valid),
+      .exp_rsp          (exp_rsp),
+      .exp_acquire_valid(exp_acquire_valid),
+      .exp_acquire_slot (exp_acquire_slot),
+      .exp_acquire_ok   (exp_acquire_ok),
+      .exp_release_valid(exp_release_valid),
+      .exp_release_slot (exp_release_slot),
+      .lut_wr_valid     (lut_wr_valid),
+      .lut_wr_ready     (lut_wr_ready),
+      .lut_wr           (lut_wr)
   );
 
   // Inputs of units that have not landed
