@@ -76,8 +76,8 @@ disabled stage keeps its depth.
 unit                   clocks
 =====================  ===========
 DUC                    16
-CFR, per stage         200 (three stages)
-CFR clipper            16
+CFR, per stage         192 (three stages)
+CFR clipper            40
 half-band filter       16
 predistorter           32
 output stage           8

@@ -56,8 +56,8 @@ package mtp_pkg;
 
   // Fixed transmit latency budget, in clocks
   localparam int unsigned LatDuc = 16;
-  localparam int unsigned LatCfrStage = 200;
-  localparam int unsigned LatCfrClip = 16;
+  localparam int unsigned LatCfrStage = 192;
+  localparam int unsigned LatCfrClip = 40;
   localparam int unsigned LatCfr = CfrStages * LatCfrStage + LatCfrClip;
   localparam int unsigned LatHb = 16;
   localparam int unsigned LatDpd = 32;

@@ -7,8 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 CFR_STAGES = 3
-LAT_STAGE = 200
-LAT_CLIP = 16
+LAT_STAGE = 192
+LAT_CLIP = 40
 LAT_CFR = CFR_STAGES * LAT_STAGE + LAT_CLIP
 
 # mtp_chain_cfg_t, most significant field first
