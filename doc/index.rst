@@ -7,6 +7,7 @@ Metope-DFE
    interface
    registers
    spec/transmit
+   spec/cfr
    spec/coefficients
    spec/common
    spec/cfg

@@ -18,6 +18,9 @@ duc/mtp_duc_nco.sv
 duc/mtp_duc_carrier.sv
 duc/mtp_duc.sv
 cfr/mtp_cfr_marker.sv
+cfr/mtp_cfr_peak.sv
+cfr/mtp_cfr_generator.sv
+cfr/mtp_cfr_pulse_store.sv
 cfr/mtp_cfr_stage.sv
 cfr/mtp_cfr_clip.sv
 cfr/mtp_cfr.sv

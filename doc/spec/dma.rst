@@ -4,9 +4,10 @@ AXI4 manager
 The AXI4 manager (``mtp_dma``) moves capture data out to host memory and tables in from it. It
 has two independent engines. The export engine reads a capture slot through the export reader
 port of the capture memory and writes it to the host over the AW, W and B channels. The import
-engine reads a LUT table from the host over the AR and R channels and writes it into a chain's
-inactive LUT bank through the predistorter's LUT write port. Both engines can run at the same
-time, and neither waits for the other.
+engine reads a table from the host over the AR and R channels and writes it into a chain's
+inactive bank, either a LUT bank through the predistorter's LUT write port or a pulse bank through
+the CFR's pulse write port. Both engines can run at the same time, and neither waits for the
+other.
 
 Cycles are numbered as in the capture memory specification: a value applied to an input during
 cycle t is seen by the logic in cycle t, and a register loaded at the end of cycle t shows its new
@@ -87,8 +88,22 @@ pulses are high for one cycle.
      - out
      - ``mtp_lut_wr_t``
      - LUT write payload, shared by all chains
+   * - ``pulse_wr_valid``
+     - out
+     - ``NumChains``
+     - pulse row write valid, one bit per chain
+   * - ``pulse_wr_ready``
+     - in
+     - ``NumChains``
+     - pulse row write ready, one bit per chain
+   * - ``pulse_wr``
+     - out
+     - ``mtp_pulse_wr_t``
+     - pulse row write payload, shared by all chains
 
-At most one bit of ``lut_wr_valid`` is high, the one of the chain named in ``lut_wr.chain``.
+At most one bit of ``lut_wr_valid`` is high, the one of the chain named in ``lut_wr.chain``, and
+likewise for ``pulse_wr_valid`` and ``pulse_wr.chain``. The two write ports are never valid in
+the same cycle.
 
 The AXI signals the unit drives as constants are listed below. Every other AXI signal is
 described in the sections that follow.
@@ -216,9 +231,9 @@ Import
 Software starts an import with ``cmd.imp_start``, which carries the target (``imp_target``), the
 chain (``imp_chain``), the bank (``imp_bank``) and the host address (``imp_addr``). The register
 file has already checked the start and marked the bank invalid. This release imports LUT tables
-only (target ``ImportLut``). A start with another target, or with a chain at or above
-``NumChains``, raises ``imp_error`` in the next cycle and does nothing else. ``imp_start``
-while an import is running is ignored, which the register file never sends.
+(target ``ImportLut``) and pulse tables (target ``ImportPulse``). A start with another target, or
+with a chain at or above ``NumChains``, raises ``imp_error`` in the next cycle and does nothing
+else. ``imp_start`` while an import is running is ignored, which the register file never sends.
 
 Table layout
 ~~~~~~~~~~~~
@@ -228,12 +243,18 @@ byte A + 4(64b + e) and holds {Q, I} little-endian, so I is at the lower two byt
 beat carries four entries, with the first in bits [31:0]. For example, beat 17 carries entries
 4 to 7 of branch 1.
 
+A pulse table is 1,024 bytes: the 32 rows of a pulse bank in order, each 256 bits, laid out as
+in the pulse store of the crest-factor reduction specification. Row j is at host bytes A + 32j
+to A + 32j + 31 with its bits [7:0] at the lowest address, so it takes two beats, bits [127:0]
+first. For example, beat 5 carries bits [255:128] of row 2, which are taps 20 to 23.
+
 Read bursts
 ~~~~~~~~~~~
 
-The 128 beats are read with AR bursts split as above, so an aligned table takes eight bursts of
-16 beats. A burst is outstanding from the cycle its address appears on AR until its last beat is
-taken, and at most four are outstanding. R beats go into a buffer of four beats, and
+The 128 beats of a LUT table or the 64 beats of a pulse table are read with AR bursts split as
+above, so an aligned LUT table takes eight bursts of 16 beats and an aligned pulse table four. A
+burst is outstanding from the cycle its address appears on AR until its last beat is taken, and
+at most four are outstanding. R beats go into a buffer of four beats, and
 ``m_axi_rready`` is high while the buffer has room.
 
 LUT writes
@@ -246,25 +267,36 @@ raises ``lut_wr_ready``, which it keeps low while the bank is in use, so an impo
 that is still draining simply waits. ``imp_done`` is pulsed in the cycle after the handshake of
 entry 63 of branch 7, and ``imp_busy`` falls in that cycle.
 
+Pulse writes
+~~~~~~~~~~~~
+
+The two beats of a row are joined, the first as bits [127:0], and the rows leave in table order,
+one per cycle at most, on the pulse write port of the chain named by ``imp_chain``, with
+``pulse_wr.bank`` = ``imp_bank``, ``pulse_wr.row`` = j and ``pulse_wr.data`` the row. A write is
+held until the CFR raises ``pulse_wr_ready``, which it keeps low while the bank is in use.
+``imp_done`` is pulsed in the cycle after the handshake of row 31, and ``imp_busy`` falls in that
+cycle.
+
 Read errors
 ~~~~~~~~~~~
 
 An R beat with SLVERR or DECERR aborts the import. That beat and every later one are dropped,
 and from the next cycle ``m_axi_rready`` stays high until every outstanding burst has delivered
 its last beat. No new AR request is made, but an address already on AR is held until it is
-accepted and its beats are drained as well. No entry is written after the error, except that a
-write already on the LUT port is held until it is taken. The buffer is emptied at one beat per
-cycle. ``imp_error`` is pulsed, and ``imp_busy`` falls, in the cycle after the first cycle that
-starts with no burst outstanding, no address on AR, an empty buffer and no LUT write waiting (or
-with that write being taken). The bank stays invalid in the register file.
+accepted and its beats are drained as well. No entry or row is written after the error, except
+that a write already on the LUT or pulse port is held until it is taken. The first half of a row
+whose second beat did not arrive is dropped. The buffer is emptied at one beat per cycle.
+``imp_error`` is pulsed, and ``imp_busy`` falls, in the cycle after the first cycle that starts
+with no burst outstanding, no address on AR, an empty buffer and no write waiting (or with that
+write being taken). The bank stays invalid in the register file.
 
 Reset
 -----
 
 Reset stops both engines at once. While ``rst_n`` is low, ``m_axi_awvalid``, ``m_axi_wvalid``,
-``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``, ``exp_req_valid``, every
-``lut_wr_valid`` and every status output are low. Transactions that were in flight on AXI are
-abandoned, so the subordinate must be reset with the block. The capture memory frees the
+``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``, ``exp_req_valid``, every ``lut_wr_valid``,
+every ``pulse_wr_valid`` and every status output are low. Transactions that were in flight on
+AXI are abandoned, so the subordinate must be reset with the block. The capture memory frees the
 exported slot in the same reset. After reset both engines are idle and accept a start in the
 first cycle.
 
@@ -273,8 +305,9 @@ Assertions
 
 The unit checks the following as concurrent assertions in simulation:
 
-* AW, W, AR, the capture reader request and the LUT write keep valid and payload stable until
-  ready, and so do B and R on the subordinate side;
+* AW, W, AR, the capture reader request, the LUT write and the pulse write keep valid and payload
+  stable until ready, and so do B and R on the subordinate side;
+* at most one chain's LUT or pulse write is valid, and never both ports at once;
 * every AW and AR request has a length of at most 16 beats, size 16 bytes, an aligned address
   and no 4 KB crossing;
 * no W beat is sent ahead of its AW handshake, every burst gets exactly one ``wlast`` and all

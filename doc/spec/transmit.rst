@@ -139,13 +139,11 @@ Sum
 CFR
 ---
 
-The crest-factor reduction has three cascaded stages followed by a hard clipper. Each
-stage and the clipper have the fixed depths of the latency table, whether they are enabled
-or not. In the current release the peak qualifier, the pulse generators and the clipper
-arithmetic are not built, so the CFR passes composite sample n through unchanged with its
-full depth. The stage count, the thresholds, the windows and the clipper settings are held
-in the configuration and have no effect yet. Stage s (0, 1 or 2) is enabled when s is below
-``stages``, so ``stages`` = 0 turns every stage off.
+The crest-factor reduction has three cascaded peak-cancellation stages and a hard clipper,
+specified in :doc:`cfr`. Each stage and the clipper have the fixed depths of the latency
+table, whether they are enabled or not. Stage s (0, 1 or 2) is enabled when s is below
+``stages``, so ``stages`` = 0 turns every stage off, and a commit with a stage enabled needs a
+valid pulse bank.
 
 Half-band interpolation
 -----------------------
@@ -213,11 +211,102 @@ LUT write port
 Output stage
 ------------
 
-``y = sat16(round(x * G, 14))`` for each rail, where G is the chain's output gain in
-unsigned Q2.14. Each output sample where either rail saturates adds one to the chain's
-``out_sat`` event. A chain that is disabled for pair n drives zero data with ``dac_valid``
-low, and an enabled chain drives ``dac_valid`` high on every clock. The power detectors,
-the gain ramp and PA protection are not built in the current release.
+Each rail of a pair is scaled twice on its way to the DAC port, first by the chain's output
+gain and then by the ramp gain:
+
+``y1 = sat16(round(x * G, 14))``
+
+``y = round(y1 * R(t), 14)``
+
+G is the chain's output gain in unsigned Q2.14, and R(t) is the ramp gain, from 0 to 16384,
+of the clock t in which the pair is at the DAC port. With R(t) = 16384 the result is y = y1
+exactly. Each output sample where either rail of y1 saturates adds one to the chain's
+``out_sat`` event. A chain that is disabled for a pair drives zero data with ``dac_valid``
+low in that clock, and an enabled chain drives ``dac_valid`` high on every clock. Every
+field used below (G, ``ramp_step``, ``protect_enable``, ``peak_threshold``,
+``avg_threshold`` and ``avg_window_log2``) is taken from the configuration that applies to
+the pair concerned.
+
+Clocks are numbered from reset as for the strobe, so clock 0 is the first clock after reset
+and pair P[n] is at the DAC port in clock n + 688. The rules below use t for the clock in
+which a pair is at the DAC port.
+
+Ramp gain
+    R(t) is 0 when the chain is disabled for the pair at the DAC port in clock t. Otherwise
+
+    * ``R(t) = max(R(t-1) - 1024, 0)`` when F(t) is set,
+    * ``R(t) = 16384`` when F(t) is clear and ``ramp_step`` is 0,
+    * ``R(t) = min(R(t-1) + ramp_step, 16384)`` when F(t) is clear and ``ramp_step`` is not 0,
+
+    with R(-1) = 0. F(t) = L(t - 4) is the chain's fault latch four clocks earlier (see
+    below). A chain that is enabled with ``ramp_step`` set therefore rises from zero in
+    steps, and a fault takes the gain from 16384 to 0 in 16 clocks. The ``pa_ramp`` output
+    is R(t), and ``pa_en`` is high in clock t when the chain is enabled for the pair at the
+    DAC port and R(t) is above zero. Both are aligned with ``dac_data``, and ``pa_en`` is
+    low in reset.
+
+Sample power
+    The power of a sample is ``p = y1_I^2 + y1_Q^2``, taken on y1 before the ramp gain, as
+    an unsigned value of at most 2^31. A disabled chain has y1 = 0.
+
+Peak detector
+    A pair has a peak event when ``protect_enable`` is set and either of its samples has
+    ``p > peak_threshold``.
+
+Average detector
+    Clock t ends a block when ``t mod 2^W = 2^W - 1``, where W is the ``avg_window_log2``
+    of the pair at the DAC port in clock t. The block sum S is the sum of p over both
+    samples of every pair at the DAC port from the clock after the previous block end (or
+    from clock 0) up to and including clock t. The block has an average event when
+    ``protect_enable`` is set and ``(S >> (W + 1)) > avg_threshold``. While W is constant
+    every block covers exactly 2^W pairs and S >> (W + 1) is the mean sample power rounded
+    down. After a commit that changes W, the first block under the new W runs from the
+    previous block end, whatever its length. S is below 2^48.
+
+Fault latch
+    Each chain has a fault latch L with one sticky bit per cause (pin, peak, average). L(0)
+    is clear, and L is set in a clock exactly when one of its cause bits is set. For each
+    cause,
+
+    ``bit(t+1) = cause(t) or (bit(t) and not clear(t))``
+
+    where clear(t) is the chain's clear pulse from a write of 1 to its bit in
+    ``PA_CLEAR``, in the clock in which the pulse reaches the output stage. A clear in a
+    clock in which a cause is present therefore leaves L set. The causes in clock t are:
+
+    * pin: the level of the chain's ``pa_fault`` pin (active high) at the rising edge that
+      starts clock t - 1, after the two flops of the synchronizer, which hold zero in reset.
+    * peak: a peak event of the pair at the DAC port in clock t + 1.
+    * average: an average event of the block that ends in clock t - 3.
+
+    The chain's ``PA_FAULT`` interrupt is raised in every clock t + 1 in which L is set by a
+    cause while L(t) was clear or clear(t) was high, so a clear that relatches raises it
+    again. The pin cause does not depend on ``protect_enable``.
+
+Registers
+    The register file is connected to the stage with no register in between. A write of 1
+    to a chain's bit of ``PA_CLEAR`` whose access cycle is w gives clear(w + 1). A read of
+    ``PA_STATUS`` in access cycle w returns L(w) and the three cause bits of clock w. An
+    interrupt raised in clock u sets the chain's ``PA_FAULT`` bit of ``IRQ_RAW`` from clock
+    u + 1.
+
+The table gives the resulting timing from 16384 to zero. The bound it must meet is 32 clocks
+(64 samples) from the pin changing, or from the over-power pair leaving the predistorter,
+which is 8 clocks before that pair is at the DAC port.
+
+==========================================  ======================  ====================
+cause                                       first reduced R(t)      first zero output
+==========================================  ======================  ====================
+peak event, pair at the DAC port in t0      t0 + 4                  t0 + 19
+average event, block ending in t0           t0 + 8                  t0 + 23
+pin sampled high at the edge starting s     s + 6                   s + 21
+==========================================  ======================  ====================
+
+For example, with ``ramp_step`` = 256 an enabled chain reaches unity on its 64th pair at the
+DAC port. If the pair at the DAC port in clock 1000 then has a peak event, R(1004) = 15360,
+R(1019) = 0 and ``pa_en`` is low from clock 1019. R stays at zero until a clear arrives in a
+clock with no cause present, and then rises again by 256 per clock, starting four clocks after
+the latch clears.
 
 DUC implementation notes
 ------------------------

@@ -1,8 +1,8 @@
 // Crest-factor reduction of one chain. The composite stream runs through three
-// cascaded cancellation stages and the hard clipper position, each with its
-// fixed depth whether enabled or not. In this release the stages and the
-// clipper only delay the samples and hold their configuration, loaded when the
-// commit marker reaches each of them.
+// cascaded cancellation stages and the hard clipper, each with its fixed depth
+// whether enabled or not. Every stage reads its own copy of the two pulse banks,
+// so an import writes a row into all three copies in the same clock, and only
+// when all three stores can take it.
 module mtp_cfr
   import mtp_pkg::*;
 (
@@ -18,25 +18,55 @@ module mtp_cfr
     /* verilator lint_on UNUSEDSIGNAL */
     output mtp_tx_sample_t                 dout,
     output logic           [CfrStages-1:0] miss_event,
-    output logic                           clip_event
+    output logic                           clip_event,
+    // Pulse import, one row for all stage copies
+    input  logic                           pulse_wr_valid,
+    output logic                           pulse_wr_ready,
+    input  mtp_pulse_wr_t                  pulse_wr
 );
 
-  mtp_tx_sample_t stage_io[CfrStages+1];
+  mtp_tx_sample_t                 stage_io    [CfrStages+1];
+  logic           [CfrStages-1:0] store_ready;
 
-  assign stage_io[0] = din;
+  assign stage_io[0]    = din;
+  assign pulse_wr_ready = &store_ready;
 
-  // Cancellation stages
+  // Cancellation stages and their pulse stores
   for (genvar s = 0; s < CfrStages; s++) begin : g_stage
+    logic                         pulse_rd_valid;
+    logic                         pulse_rd_bank;
+    logic [$clog2(PulseRows)-1:0] pulse_rd_row;
+    logic [        PulseRowW-1:0] pulse_rd_data;
+    logic [                  1:0] pulse_bank_busy;
+
     mtp_cfr_stage #(
         .Index(s),
         .Depth(LatCfrStage)
     ) u_stage (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .din       (stage_io[s]),
-        .cfr_cfg   (chain_cfg.cfr),
-        .dout      (stage_io[s+1]),
-        .miss_event(miss_event[s])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .din            (stage_io[s]),
+        .cfr_cfg        (chain_cfg.cfr),
+        .dout           (stage_io[s+1]),
+        .miss_event     (miss_event[s]),
+        .pulse_rd_valid (pulse_rd_valid),
+        .pulse_rd_bank  (pulse_rd_bank),
+        .pulse_rd_row   (pulse_rd_row),
+        .pulse_rd_data  (pulse_rd_data),
+        .pulse_bank_busy(pulse_bank_busy)
+    );
+
+    mtp_cfr_pulse_store u_pulse_store (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .rd_valid (pulse_rd_valid),
+        .rd_bank  (pulse_rd_bank),
+        .rd_row   (pulse_rd_row),
+        .rd_data  (pulse_rd_data),
+        .bank_busy(pulse_bank_busy),
+        .wr_valid (pulse_wr_valid && pulse_wr_ready),
+        .wr_ready (store_ready[s]),
+        .wr       (pulse_wr)
     );
   end
 
@@ -53,6 +83,12 @@ module mtp_cfr
   );
 
 `ifndef SYNTHESIS
+  a_pulse_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pulse_wr_valid && !pulse_wr_ready |=> pulse_wr_valid && $stable(
+      pulse_wr
+  ));
+
   // The commit protocol keeps at most one marker in the whole transmit path
   a_single_marker :
   assert property (@(posedge clk) disable iff (!rst_n) din.marker |=> !din.marker [* (LatCfr - 1)]);

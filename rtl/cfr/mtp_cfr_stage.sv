@@ -1,45 +1,67 @@
-// One CFR cancellation stage. The main path is a delay line of exactly Depth
-// clocks in a 1R1W RAM that holds two samples per word. We write a word on every
-// odd clock and read one on every even clock, then unpack it over two clocks,
-// so each sample spends the same time in the stage. The stage takes its
-// configuration slice when the commit marker reaches its input and holds it for
-// the peak engine, which is not built yet.
+// One CFR cancellation stage. The main path is a delay line in a 1R1W RAM that
+// holds two samples per word, followed by the subtraction of the generator sum,
+// for exactly Depth clocks. The peak engine qualifies and scales peaks and
+// hands each to the lowest-numbered free generator, which plays the pulse so
+// that tap t meets sample n - 127 + t at the subtraction.
 module mtp_cfr_stage
   import mtp_pkg::*;
 #(
     parameter int unsigned Index = 0,
     parameter int unsigned Depth = LatCfrStage
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  mtp_tx_sample_t din,
-    // Only the stage count and this stage's own slice are used
+    input  logic                           clk,
+    // The assertions sample rst_n in disable iff, which Verilator reports as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                           rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  mtp_tx_sample_t                 din,
+    // Only the stage count, this stage's own slice and the pulse bank are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mtp_cfr_cfg_t   cfr_cfg,
+    input  mtp_cfr_cfg_t                   cfr_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output mtp_tx_sample_t dout,
-    output logic           miss_event
+    output mtp_tx_sample_t                 dout,
+    output logic                           miss_event,
+    output logic                           pulse_rd_valid,
+    output logic                           pulse_rd_bank,
+    output logic           [          4:0] pulse_rd_row,
+    input  logic           [PulseRowW-1:0] pulse_rd_data,
+    output logic           [          1:0] pulse_bank_busy
 );
+
+  localparam int unsigned Generators = CfrGenerators;
+  localparam int unsigned OutStages = 2;
+  localparam int unsigned MainDelay = Depth - OutStages;
+  localparam int unsigned PeakLatency = 32;
+  localparam int unsigned GenLatency = 3;
+  localparam int unsigned TreeLatency = 3;
+  localparam int unsigned CentreTap = (PulseTaps - 1) / 2;
+
+  // Tap 0 of the peak at n is selected in clock n + StartOffset and its sum
+  // reaches the subtraction with sample n - 127.
+  localparam int unsigned StartOffset = MainDelay - CentreTap - GenLatency - TreeLatency;
+  localparam int unsigned Lead = StartOffset - PeakLatency;
+  localparam int unsigned RdLag = 2;
+
+  localparam int unsigned GenW = 18;
+  localparam int unsigned SumW = GenW + 3;
+  localparam int unsigned DiffW = SumW + 1;
 
   localparam int unsigned RamWords = 128;
   localparam int unsigned AddrW = $clog2(RamWords);
 
-  // A sample taken on an even clock is read back Depth - 2 clocks later, from
-  // the word written one clock after it. By then that word is ReadLag words
-  // behind the write address.
-  localparam int unsigned ReadLag = Depth / 2 - 1;
+  // A sample taken on an even clock is read back MainDelay - 2 clocks later,
+  // from the word written one clock after it. By then that word is ReadLag
+  // words behind the write address.
+  localparam int unsigned ReadLag = MainDelay / 2 - 1;
 
-  if (Depth % 2 != 0 || Depth < 4 || ReadLag >= RamWords) begin : g_depth_check
-    $error("mtp_cfr_stage: Depth must be even, at least 4 and fit the delay RAM");
+  if (MainDelay % 2 != 0 || MainDelay < 4 || ReadLag >= RamWords) begin : g_depth_check
+    $error("mtp_cfr_stage: Depth must be even and fit the delay RAM");
   end
 
   // Held configuration
-  // The peak engine will read these registers. Until it is built they have no load.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic               enable_q;
   mtp_cfr_stage_cfg_t stage_cfg_q;
   logic               pulse_bank_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,6 +132,226 @@ module mtp_cfr_stage
       .marker_out(marker_out)
   );
 
+  // Settings of the input sample
+  // The marker sample already takes the new configuration.
+  logic               enable_now;
+  mtp_cfr_stage_cfg_t stage_cfg_now;
+  logic               bank_now;
+
+  assign enable_now    = din.marker ? 32'(cfr_cfg.stages) > Index : enable_q;
+  assign stage_cfg_now = din.marker ? cfr_cfg.stage[Index] : stage_cfg_q;
+  assign bank_now      = din.marker ? cfr_cfg.pulse_bank : pulse_bank_q;
+
+  // Peak engine
+  logic    peak;
+  logic    peak_bank;
+  mtp_iq_t peak_scale;
+
+  mtp_cfr_peak #(
+      .Latency(PeakLatency)
+  ) u_peak (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .sample   (din.s),
+      .enable   (enable_now),
+      .threshold(stage_cfg_now.threshold),
+      .win_half (stage_cfg_now.win_half),
+      .bank     (bank_now),
+      .peak     (peak),
+      .peak_bank(peak_bank),
+      .scale    (peak_scale)
+  );
+
+  // Read slot
+  logic [2:0] slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      slot_q <= slot_q + 1'b1;
+    end
+  end
+
+  // Allocation
+  logic [Generators-1:0] gen_free;
+  logic [Generators-1:0] alloc;
+  logic [Generators-1:0] lower_free;
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int g = 0; g < Generators; g++) begin
+      lower_free[g] = seen;
+      seen = seen || gen_free[g];
+    end
+  end
+
+  assign alloc = peak ? gen_free & ~lower_free : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_event <= 1'b0;
+    end else begin
+      miss_event <= peak && gen_free == '0;
+    end
+  end
+
+  // Bank use
+  // A bank stays busy while a sample that selects it is in the peak engine, so
+  // its peak can still start a pulse from it.
+  localparam int unsigned EngineW = $clog2(PeakLatency + 1);
+
+  logic [EngineW-1:0] engine_count_q[2];
+  logic [1:0] gen_bank_use[Generators];
+  logic [1:0] any_gen_use;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_count_q[0] <= '0;
+      engine_count_q[1] <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (bank_now == 1'(b)) begin
+          engine_count_q[b] <= EngineW'(PeakLatency);
+        end else if (engine_count_q[b] != '0) begin
+          engine_count_q[b] <= engine_count_q[b] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    any_gen_use = '0;
+    for (int g = 0; g < Generators; g++) begin
+      any_gen_use = any_gen_use | gen_bank_use[g];
+    end
+    for (int b = 0; b < 2; b++) begin
+      pulse_bank_busy[b] = any_gen_use[b] || bank_now == 1'(b) || engine_count_q[b] != '0;
+    end
+  end
+
+  // Row-0 copy
+  // Back-to-back pulses on one generator need 32 rows per 255 clocks, while its
+  // slot comes once in 8 clocks. We keep the last row 0 read from each bank, so
+  // most pulses fetch 31 rows, and drop it whenever the bank is not busy,
+  // because only then can an import rewrite it.
+  logic [PulseRowW-1:0] row0_copy_q[2];
+  logic [1:0] row0_valid_q;
+  logic row0_bank_q;
+  logic row0_fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row0_fill_q  <= 1'b0;
+      row0_bank_q  <= 1'b0;
+      row0_valid_q <= '0;
+    end else begin
+      row0_fill_q <= pulse_rd_valid && pulse_rd_row == '0;
+      row0_bank_q <= pulse_rd_bank;
+      for (int b = 0; b < 2; b++) begin
+        if (!pulse_bank_busy[b]) begin
+          row0_valid_q[b] <= 1'b0;
+        end else if (row0_fill_q && row0_bank_q == 1'(b)) begin
+          row0_valid_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row0_fill_q) begin
+      row0_copy_q[row0_bank_q] <= pulse_rd_data;
+    end
+  end
+
+  // Generators
+  logic [Generators-1:0] gen_rd_req;
+  logic [Generators-1:0] gen_rd_bank;
+  logic [4:0] gen_rd_row[Generators];
+  logic signed [GenW-1:0] gen_out_i[Generators];
+  logic signed [GenW-1:0] gen_out_q[Generators];
+
+  for (genvar g = 0; g < Generators; g++) begin : g_gen
+    mtp_cfr_generator #(
+        .Index(g),
+        .Lead (Lead),
+        .RdLag(RdLag)
+    ) u_gen (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .slot       (slot_q),
+        .alloc      (alloc[g]),
+        .alloc_bank (peak_bank),
+        .alloc_hit  (row0_valid_q[peak_bank]),
+        .alloc_scale(peak_scale),
+        .free       (gen_free[g]),
+        .row0_copy  (row0_copy_q),
+        .rd_req     (gen_rd_req[g]),
+        .rd_bank    (gen_rd_bank[g]),
+        .rd_row     (gen_rd_row[g]),
+        .rd_data    (pulse_rd_data),
+        .out_i      (gen_out_i[g]),
+        .out_q      (gen_out_q[g]),
+        .bank_use   (gen_bank_use[g])
+    );
+  end
+
+  // Pulse read port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_rd_valid <= 1'b0;
+      pulse_rd_bank  <= 1'b0;
+      pulse_rd_row   <= '0;
+    end else begin
+      pulse_rd_valid <= gen_rd_req[slot_q];
+      pulse_rd_bank  <= gen_rd_bank[slot_q];
+      pulse_rd_row   <= gen_rd_row[slot_q];
+    end
+  end
+
+  // Generator sum
+  logic signed [  GenW:0] level1_i_q[4];
+  logic signed [  GenW:0] level1_q_q[4];
+  logic signed [GenW+1:0] level2_i_q[2];
+  logic signed [GenW+1:0] level2_q_q[2];
+  logic signed [SumW-1:0] sum_i_q;
+  logic signed [SumW-1:0] sum_q_q;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 4; k++) begin
+      level1_i_q[k] <= (GenW + 1)'(gen_out_i[2*k]) + (GenW + 1)'(gen_out_i[2*k+1]);
+      level1_q_q[k] <= (GenW + 1)'(gen_out_q[2*k]) + (GenW + 1)'(gen_out_q[2*k+1]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      level2_i_q[k] <= (GenW + 2)'(level1_i_q[2*k]) + (GenW + 2)'(level1_i_q[2*k+1]);
+      level2_q_q[k] <= (GenW + 2)'(level1_q_q[2*k]) + (GenW + 2)'(level1_q_q[2*k+1]);
+    end
+    sum_i_q <= SumW'(level2_i_q[0]) + SumW'(level2_i_q[1]);
+    sum_q_q <= SumW'(level2_q_q[0]) + SumW'(level2_q_q[1]);
+  end
+
+  // Subtract and saturate
+  logic signed [DiffW-1:0] diff_i_q;
+  logic signed [DiffW-1:0] diff_q_q;
+  mtp_iq_t out_q;
+
+  function automatic mtp_rail_t sat16(logic signed [DiffW-1:0] value);
+    if (value > DiffW'(32767)) begin
+      return 16'sh7fff;
+    end else if (value < -DiffW'(32768)) begin
+      return -16'sh8000;
+    end
+    return SampleW'(value);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    diff_i_q <= DiffW'(delayed_q.i) - DiffW'(sum_i_q);
+    diff_q_q <= DiffW'(delayed_q.q) - DiffW'(sum_q_q);
+    out_q.i  <= sat16(diff_i_q);
+    out_q.q  <= sat16(diff_q_q);
+  end
+
   // Fill after reset
   // The RAM holds no samples from before reset, so the stage passes zeros until the
   // first sample taken after reset reaches its output.
@@ -129,9 +371,24 @@ module mtp_cfr_stage
   assign filled      = fill_q == FillW'(Depth);
 
   assign dout.marker = marker_out;
-  assign dout.s      = filled ? delayed_q : '0;
+  assign dout.s      = filled ? out_q : '0;
 
-  // Without the peak engine no peak is qualified, so none can miss a generator.
-  assign miss_event  = 1'b0;
+`ifndef SYNTHESIS
+  a_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc));
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gen_rd_req));
+
+  a_read_busy_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pulse_rd_valid |-> pulse_bank_busy[pulse_rd_bank]);
+
+  a_peak_bank_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) peak |-> pulse_bank_busy[peak_bank]);
+
+  a_marker_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) din.marker |-> ##Depth dout.marker);
+`endif
 
 endmodule

@@ -1,7 +1,9 @@
-// Import engine: reads a 2,048-byte LUT table over AR and R into one chain's LUT bank.
-// R beats land in a four-beat buffer that sets rready, and each beat is split
-// into four entries that leave on the LUT write port one per clock. A read
-// error stops the writes and drains the outstanding bursts before imp_error.
+// Import engine: reads a 2,048-byte LUT table or a 1,024-byte pulse table over
+// AR and R into one chain's LUT or pulse bank. R beats land in a four-beat
+// buffer that sets rready. A LUT beat is split into four entries that leave on
+// the LUT write port one per clock, and two pulse beats are joined into one row
+// for the pulse write port. A read error stops the writes and drains the
+// outstanding bursts before imp_error.
 module mtp_dma_import
   import mtp_pkg::*;
 #(
@@ -31,7 +33,11 @@ module mtp_dma_import
     // LUT write port
     output logic               [NumChains-1:0] lut_wr_valid,
     input  logic               [NumChains-1:0] lut_wr_ready,
-    output mtp_lut_wr_t                        lut_wr
+    output mtp_lut_wr_t                        lut_wr,
+    // Pulse write port
+    output logic               [NumChains-1:0] pulse_wr_valid,
+    input  logic               [NumChains-1:0] pulse_wr_ready,
+    output mtp_pulse_wr_t                      pulse_wr
 );
 
   localparam logic [AxiIdW-1:0] ImportId = AxiIdW'(1);
@@ -43,6 +49,10 @@ module mtp_dma_import
   localparam int unsigned EntryIdxW = $clog2(TableEntries);
   localparam int unsigned TableBeats = TableEntries / EntriesPerBeat;
   localparam int unsigned BeatsW = $clog2(TableBeats + 1);
+  localparam int unsigned BeatsPerRow = PulseRowW / AxiDataW;
+  localparam int unsigned PulseBeats = PulseRows * BeatsPerRow;
+  localparam int unsigned PulseBeatIdxW = $clog2(PulseBeats);
+  localparam int unsigned RowW = $clog2(PulseRows);
   localparam int unsigned MaxIssued = 4;
   localparam int unsigned IssuedW = $clog2(MaxIssued + 1);
   localparam int unsigned BufferBeats = 4;
@@ -55,6 +65,7 @@ module mtp_dma_import
   } state_e;
 
   state_e state_q;
+  logic pulse_target_q;
   logic [ChainIdxW-1:0] chain_q;
   logic bank_q;
   logic done_q;
@@ -83,6 +94,16 @@ module mtp_dma_import
   logic [AxiDataW-1:0] beat;
   logic [BufferCountW-1:0] beat_count;
 
+  logic pulse_valid_q;
+  mtp_pulse_wr_t pulse_row_q;
+  logic [PulseBeatIdxW:0] pulse_beat_q;
+  logic [AxiDataW-1:0] low_half_q;
+  logic pulse_ready;
+  logic pulse_taken;
+  logic pulse_load;
+  logic low_load;
+  logic pulse_loaded;
+
   logic lut_ready;
   logic lut_taken;
   logic lut_load;
@@ -92,15 +113,16 @@ module mtp_dma_import
   logic finish_drain;
 
   // Start
-  assign accept = start && state_q == Idle && start_target == ImportLut &&
-      32'(start_chain) < NumChains;
+  assign accept = start && state_q == Idle &&
+      (start_target == ImportLut || start_target == ImportPulse) && 32'(start_chain) < NumChains;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= Idle;
+      pulse_target_q <= 1'b0;
       chain_q <= '0;
-      bank_q  <= 1'b0;
-      done_q  <= 1'b0;
+      bank_q <= 1'b0;
+      done_q <= 1'b0;
       error_q <= 1'b0;
     end else begin
       done_q  <= 1'b0;
@@ -109,8 +131,9 @@ module mtp_dma_import
         Idle: begin
           if (accept) begin
             state_q <= Run;
+            pulse_target_q <= start_target == ImportPulse;
             chain_q <= start_chain;
-            bank_q  <= start_bank;
+            bank_q <= start_bank;
           end else if (start) begin
             error_q <= 1'b1;
           end
@@ -145,7 +168,7 @@ module mtp_dma_import
       .rst_n      (rst_n),
       .start      (accept),
       .start_addr (start_addr),
-      .start_beats(BeatsW'(TableBeats)),
+      .start_beats(start_target == ImportPulse ? BeatsW'(PulseBeats) : BeatsW'(TableBeats)),
       .take       (ar_load),
       .valid      (burst_valid),
       .addr       (burst_addr),
@@ -214,8 +237,9 @@ module mtp_dma_import
   assign lut_taken = !lut_valid_q || lut_ready;
   assign lane = entry_q[LaneW-1:0];
   assign table_loaded = entry_q[EntryIdxW];
-  assign lut_load = state_q == Run && !r_error && beat_valid && !table_loaded && lut_taken;
-  assign beat_pop = (lut_load && lane == LaneW'(EntriesPerBeat - 1)) ||
+  assign lut_load = state_q == Run && !pulse_target_q && !r_error && beat_valid && !table_loaded &&
+      lut_taken;
+  assign beat_pop = (lut_load && lane == LaneW'(EntriesPerBeat - 1)) || low_load || pulse_load ||
       (state_q == Drain && beat_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -256,9 +280,57 @@ module mtp_dma_import
   end
   assign lut_wr = lut_q;
 
+  // Pulse rows, low half first
+  assign pulse_taken = !pulse_valid_q || pulse_ready;
+  assign pulse_loaded = pulse_beat_q[PulseBeatIdxW];
+  assign low_load = state_q == Run && pulse_target_q && !r_error && beat_valid && !pulse_loaded &&
+      !pulse_beat_q[0];
+  assign pulse_load = state_q == Run && pulse_target_q && !r_error && beat_valid && !pulse_loaded &&
+      pulse_beat_q[0] && pulse_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_valid_q <= 1'b0;
+      pulse_beat_q  <= '0;
+    end else begin
+      if (pulse_load) begin
+        pulse_valid_q <= 1'b1;
+      end else if (pulse_ready) begin
+        pulse_valid_q <= 1'b0;
+      end
+
+      if (accept) begin
+        pulse_beat_q <= '0;
+      end else if (low_load || pulse_load) begin
+        pulse_beat_q <= pulse_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (low_load) begin
+      low_half_q <= beat;
+    end
+    if (pulse_load) begin
+      pulse_row_q.chain <= chain_q;
+      pulse_row_q.bank  <= bank_q;
+      pulse_row_q.row   <= pulse_beat_q[PulseBeatIdxW-1-:RowW];
+      pulse_row_q.data  <= {beat, low_half_q};
+    end
+  end
+
+  always_comb begin
+    pulse_ready = 1'b0;
+    for (int unsigned c = 0; c < NumChains; c++) begin
+      pulse_wr_valid[c] = pulse_valid_q && chain_q == ChainIdxW'(c);
+      pulse_ready |= pulse_wr_ready[c] && chain_q == ChainIdxW'(c);
+    end
+  end
+  assign pulse_wr = pulse_row_q;
+
   // Ends
-  assign finish_run = table_loaded && lut_taken;
-  assign finish_drain = !ar_valid_q && issued_q == '0 && !beat_valid && lut_taken;
+  assign finish_run = pulse_target_q ? pulse_loaded && pulse_taken : table_loaded && lut_taken;
+  assign finish_drain = !ar_valid_q && issued_q == '0 && !beat_valid && lut_taken && pulse_taken;
 
 `ifndef SYNTHESIS
   a_ar_stable :
@@ -294,8 +366,20 @@ module mtp_dma_import
   assert property (@(posedge clk) disable iff (!rst_n)
       r_valid |-> issued_q != '0 && r.id == ImportId);
 
+  a_pulse_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pulse_valid_q && !pulse_ready |=> pulse_valid_q && $stable(
+      pulse_wr
+  ));
+
   a_one_lut_valid :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lut_wr_valid));
+
+  a_one_pulse_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pulse_wr_valid));
+
+  a_one_write_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lut_valid_q && pulse_valid_q));
 
   a_done_all_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -304,7 +388,8 @@ module mtp_dma_import
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == Idle |-> !ar_valid && !r_ready && issued_q == '0 && !lut_valid_q);
+      state_q == Idle |-> !ar_valid && !r_ready && issued_q == '0 && !lut_valid_q &&
+      !pulse_valid_q);
 `endif
 
 endmodule

@@ -13,6 +13,10 @@ module mtp_chain
     input  logic [CarriersPerChain-1:0]       car_tvalid,
     output logic [CarriersPerChain-1:0]       car_tready,
 
+    input  logic          pulse_wr_valid,
+    output logic          pulse_wr_ready,
+    input  mtp_pulse_wr_t pulse_wr,
+
     input  logic        lut_wr_valid,
     output logic        lut_wr_ready,
     input  mtp_lut_wr_t lut_wr,
@@ -52,13 +56,16 @@ module mtp_chain
 
   // Crest reduction
   mtp_cfr u_cfr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .din       (composite),
-      .chain_cfg (chain_cfg),
-      .dout      (crest_reduced),
-      .miss_event(cfr_miss_event),
-      .clip_event(clip_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .din           (composite),
+      .pulse_wr_valid(pulse_wr_valid),
+      .pulse_wr_ready(pulse_wr_ready),
+      .pulse_wr      (pulse_wr),
+      .chain_cfg     (chain_cfg),
+      .dout          (crest_reduced),
+      .miss_event    (cfr_miss_event),
+      .clip_event    (clip_event)
   );
 
   // Interpolation and predistortion

@@ -97,6 +97,11 @@ module mtp_dfe
 
   chain_events_t [NumChains-1:0] chain_events;
 
+  // Pulse rows toward the chains
+  logic          [NumChains-1:0] pulse_wr_valid;
+  logic          [NumChains-1:0] pulse_wr_ready;
+  mtp_pulse_wr_t                 pulse_wr;
+
   // LUT writes toward the chains
   logic          [NumChains-1:0] lut_wr_valid;
   logic          [NumChains-1:0] lut_wr_ready;
@@ -171,6 +176,9 @@ module mtp_dfe
         .car_tdata      (car_tdata[c*CarriersPerChain+:CarriersPerChain]),
         .car_tvalid     (car_tvalid[c*CarriersPerChain+:CarriersPerChain]),
         .car_tready     (car_tready[c*CarriersPerChain+:CarriersPerChain]),
+        .pulse_wr_valid (pulse_wr_valid[c]),
+        .pulse_wr_ready (pulse_wr_ready[c]),
+        .pulse_wr       (pulse_wr),
         .lut_wr_valid   (lut_wr_valid[c]),
         .lut_wr_ready   (lut_wr_ready[c]),
         .lut_wr         (lut_wr),
@@ -359,6 +367,9 @@ module mtp_dfe
       .exp_acquire_ok   (exp_acquire_ok),
       .exp_release_valid(exp_release_valid),
       .exp_release_slot (exp_release_slot),
+      .pulse_wr_valid   (pulse_wr_valid),
+      .pulse_wr_ready   (pulse_wr_ready),
+      .pulse_wr         (pulse_wr),
       .lut_wr_valid     (lut_wr_valid),
       .lut_wr_ready     (lut_wr_ready),
       .lut_wr           (lut_wr)

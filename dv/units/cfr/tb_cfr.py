@@ -40,7 +40,12 @@ def pack_chain_cfg(values):
 
 
 def random_chain_cfg(rng):
-    return {name: rng.getrandbits(width) for name, width in CHAIN_FIELDS}
+    # Stages and clipper stay off, so the data path is a pure delay, while every other
+    # field is random to show when each position loads its slice.
+    cfg = {name: rng.getrandbits(width) for name, width in CHAIN_FIELDS}
+    cfg["stages"] = 0
+    cfg["clip_enable"] = 0
+    return cfg
 
 
 def held_view(cfg, stage):

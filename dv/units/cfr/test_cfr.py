@@ -2,11 +2,11 @@
 
 import simrun
 
-SOURCES = [
-    simrun.RTL / "pkg" / "mtp_pkg.sv",
-    simrun.RTL / "common" / "mtp_delay.sv",
-    simrun.RTL / "common" / "mtp_ram_1r1w.sv",
-] + simrun.read_filelist("cfr/cfr.f")
+SOURCES = (
+    [simrun.RTL / "pkg" / "mtp_pkg.sv"]
+    + simrun.read_filelist("common/common.f")
+    + simrun.read_filelist("cfr/cfr.f")
+)
 
 
 def test_cfr():

@@ -1,4 +1,4 @@
-"""AXI4 subordinate memory and LUT sink for the AXI manager unit test."""
+"""AXI4 subordinate memory and the LUT and pulse sinks for the AXI manager unit test."""
 
 from collections import deque
 
@@ -230,6 +230,31 @@ class LutSink:
             assert valid == 1 << payload[0], f"cycle {cycle}: valid {valid:#b} for chain {payload[0]}"
         if self.held is not None:
             assert payload == self.held, f"cycle {cycle}: LUT write dropped or changed before ready"
+        else:
+            self.since = cycle
+        taken = bool(valid & self.ready)
+        self.held = payload if (valid and not taken) else None
+        if taken:
+            self.writes.append((cycle, payload, self.since))
+
+
+class PulseSink(LutSink):
+    """Pulse write ports of all chains, with random ready, recording accepted rows."""
+
+    def drive(self, dut):
+        self.ready = sum(int(self.rng.random() < self.ready_p) << c for c in range(self.chains))
+        dut.pulse_wr_ready.value = self.ready
+
+    def sample(self, dut, cycle):
+        valid = value(dut.pulse_wr_valid)
+        assert valid & (valid - 1) == 0, f"cycle {cycle}: pulse_wr_valid {valid:#b} not one-hot"
+        payload = None
+        if valid:
+            payload = (value(dut.pulse_wr_chain), value(dut.pulse_wr_bank),
+                       value(dut.pulse_wr_row), value(dut.pulse_wr_data))
+            assert valid == 1 << payload[0], f"cycle {cycle}: valid {valid:#b} for chain {payload[0]}"
+        if self.held is not None:
+            assert payload == self.held, f"cycle {cycle}: pulse row dropped or changed before ready"
         else:
             self.since = cycle
         taken = bool(valid & self.ready)

@@ -1,4 +1,4 @@
-"""Cocotb tests of the AXI manager with the capture memory, an AXI memory and a LUT sink."""
+"""Cocotb tests of the AXI manager with the capture memory, an AXI memory and LUT and pulse sinks."""
 
 import random
 
@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from axi_sub import DECERR, SLVERR, AxiSubordinate, LutSink, value
+from axi_sub import DECERR, SLVERR, AxiSubordinate, LutSink, PulseSink, value
 
 CLOCK_PS = 2712
 CHAINS = 4
@@ -20,11 +20,13 @@ MAX_WRITE_OUTSTANDING = 8
 MAX_READ_OUTSTANDING = 4
 TABLE_ENTRIES = 512
 TABLE_BEATS = 128
+PULSE_ROWS = 32
+PULSE_BEATS = 64
 PUSH_GAP = 4
 TARGET_PULSE, TARGET_LUT, TARGET_COEF = 0, 1, 2
 STATUS = ("exp_done", "exp_error", "exp_refused", "imp_done", "imp_error", "exp_release_valid")
 QUIET_IN_RESET = ("m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready",
-                  "m_axi_rready", "exp_req_valid", "lut_wr_valid", "exp_busy", "imp_busy",
+                  "m_axi_rready", "exp_req_valid", "lut_wr_valid", "pulse_wr_valid", "exp_busy", "imp_busy",
                   "exp_done", "exp_error", "exp_refused", "imp_done", "imp_error")
 
 
@@ -64,11 +66,12 @@ def export_words(slot, ref, fb, length):
 class Bench:
     """One clock of every model per step, inputs applied after the falling edge."""
 
-    def __init__(self, dut, rng, sub, lut):
+    def __init__(self, dut, rng, sub, lut, pulse):
         self.dut = dut
         self.rng = rng
         self.sub = sub
         self.lut = lut
+        self.pulse = pulse
         self.cycle = 0
         self.in_reset = False
         self.pulses = {name: [] for name in STATUS}
@@ -84,6 +87,7 @@ class Bench:
         for _ in range(count):
             self.sub.drive(dut, self.cycle)
             self.lut.drive(dut)
+            self.pulse.drive(dut)
             await Timer(1, unit="ps")
             if self.in_reset:
                 for name in QUIET_IN_RESET:
@@ -121,6 +125,7 @@ class Bench:
                 track["grants"] += 1
         self.sub.sample(dut, cycle)
         self.lut.sample(dut, cycle)
+        self.pulse.sample(dut, cycle)
 
     async def wait_for(self, condition, limit, what):
         for _ in range(limit):
@@ -138,7 +143,8 @@ def idle_inputs(dut):
                  "exp_slot", "exp_ref", "exp_fb", "exp_addr", "imp_start", "imp_target",
                  "imp_chain", "imp_bank", "imp_addr", "m_axi_awready", "m_axi_wready",
                  "m_axi_bvalid", "m_axi_bresp", "m_axi_bid", "m_axi_arready", "m_axi_rvalid",
-                 "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rid", "lut_wr_ready"):
+                 "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rid", "lut_wr_ready",
+                 "pulse_wr_ready"):
         getattr(dut, name).value = 0
 
 
@@ -148,7 +154,9 @@ async def start(dut, seed, **sub_args):
     dut.rst_n.value = 0
     cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
     lut_ready = sub_args.pop("lut_ready", 1.0)
-    bench = Bench(dut, rng, AxiSubordinate(rng, **sub_args), LutSink(rng, CHAINS, lut_ready))
+    pulse_ready = sub_args.pop("pulse_ready", 1.0)
+    bench = Bench(dut, rng, AxiSubordinate(rng, **sub_args), LutSink(rng, CHAINS, lut_ready),
+                  PulseSink(rng, CHAINS, pulse_ready))
     bench.in_reset = True
     await FallingEdge(dut.clk)
     await bench.step(3)
@@ -284,6 +292,7 @@ async def start_import(bench, target, chain, bank, addr):
     dut = bench.dut
     job = {"target": target, "chain": chain, "bank": bank, "addr": addr, "cycle": bench.cycle,
            "ar0": len(bench.sub.ar_log), "r0": len(bench.sub.r_log), "lut0": len(bench.lut.writes),
+           "pulse0": len(bench.pulse.writes),
            "pulses0": {name: len(bench.pulses[name]) for name in STATUS}}
     dut.imp_start.value = 1
     dut.imp_target.value = target
@@ -311,6 +320,37 @@ def check_import_ok(bench, job, entries):
     done = new_pulses(bench, job, "imp_done")
     assert len(done) == 1 and not new_pulses(bench, job, "imp_error"), f"imp_done {done}"
     assert done[0] == writes[-1][0] + 1, f"imp_done in cycle {done[0]}, last write in {writes[-1][0]}"
+    assert not bench.sub.ar_queue and bench.sub.r_current is None
+    assert len(bench.pulse.writes) == job["pulse0"], "a LUT import wrote a pulse row"
+
+
+def write_pulse_table(bench, addr):
+    """A random pulse table in host memory; returns its 32 rows in order.
+
+    Row j holds taps 8j to 8j + 7, tap i of the row in bits [32i+31:32i], and takes host bytes
+    A + 32j to A + 32j + 31, so its low 128 bits are the first beat."""
+    rows = [bench.rng.getrandbits(256) for _ in range(PULSE_ROWS)]
+    rows[-1] &= (1 << 224) - 1  # tap 255 is zero
+    base = addr & ~0xF
+    for j, row in enumerate(rows):
+        for k, byte in enumerate(row.to_bytes(32, "little")):
+            bench.sub.mem[base + 32 * j + k] = byte
+    return rows
+
+
+def check_pulse_import_ok(bench, job, rows):
+    writes = bench.pulse.writes[job["pulse0"]:]
+    want = [(job["chain"], job["bank"], j, row) for j, row in enumerate(rows)]
+    got = [p for _, p, _ in writes]
+    assert len(got) == len(want), f"{len(got)} pulse rows written, {len(want)} expected"
+    for j, (g, w) in enumerate(zip(got, want)):
+        assert g == w, f"pulse row {j}: got chain/bank/row {g[:3]} data {g[3]:#066x}, want {w[:3]} {w[3]:#066x}"
+    assert len(bench.lut.writes) == job["lut0"], "a pulse import wrote a LUT entry"
+    bursts = [(a, n) for _, a, n, _ in bench.sub.ar_log[job["ar0"]:]]
+    assert bursts == expected_bursts(job["addr"], PULSE_BEATS), "AR bursts differ from the splitting rule"
+    done = new_pulses(bench, job, "imp_done")
+    assert len(done) == 1 and not new_pulses(bench, job, "imp_error"), f"imp_done {done}"
+    assert done[0] == writes[-1][0] + 1, f"imp_done in cycle {done[0]}, last row in {writes[-1][0]}"
     assert not bench.sub.ar_queue and bench.sub.r_current is None
 
 
@@ -467,11 +507,11 @@ async def dma_import_lut(dut):
                       f"{bench.sub.max_ar_outstanding} reads outstanding at most")
     assert 2 <= bench.sub.max_ar_outstanding <= MAX_READ_OUTSTANDING
 
-    for target in (TARGET_PULSE, TARGET_COEF):
-        job = await start_import(bench, target, 1, 0, 0x1000)
-        await bench.step(4)
-        assert new_pulses(bench, job, "imp_error") == [job["cycle"] + 1], f"target {target}"
-        assert len(bench.sub.ar_log) == job["ar0"] and len(bench.lut.writes) == job["lut0"]
+    job = await start_import(bench, TARGET_COEF, 1, 0, 0x1000)
+    await bench.step(4)
+    assert new_pulses(bench, job, "imp_error") == [job["cycle"] + 1], "coefficient target"
+    assert len(bench.sub.ar_log) == job["ar0"] and len(bench.lut.writes) == job["lut0"]
+    assert len(bench.pulse.writes) == job["pulse0"]
 
     await fill_memory(bench)
     await set_length(bench, 1)
@@ -553,3 +593,62 @@ async def dma_reset_mid_transfer(dut):
     await finish_export(bench, export)
     check_export_ok(bench, export)
     await release_slots(bench, slots)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def dma_import_pulse(dut):
+    """Pulse tables into several chains and banks, with a slow memory and a slow pulse port."""
+    bench = await start(dut, 28, ar_ready=0.6, r_rate=0.7, r_latency=(2, 15), pulse_ready=0.3)
+    for chain, bank, addr in ((1, 1, 0x4_0000_0000), (3, 0, 0x8_0000_0F80), (0, 1, 0x2_0000_0044),
+                              (2, 0, 0x1_2345_6700)):
+        rows = write_pulse_table(bench, addr)
+        job = await start_import(bench, TARGET_PULSE, chain, bank, addr)
+        await finish_import(bench, job)
+        check_pulse_import_ok(bench, job, rows)
+        dut._log.info(f"pulse import to chain {chain} bank {bank} at {addr:#x}: "
+                      f"{bench.cycle - job['cycle']} cycles")
+
+    # A LUT import straight after a pulse import, and a pulse port that is always ready
+    bench.pulse.ready_p = 1.0
+    entries = write_table(bench, 0x3000)
+    job = await start_import(bench, TARGET_LUT, 1, 0, 0x3000)
+    await finish_import(bench, job)
+    check_import_ok(bench, job, entries)
+    rows = write_pulse_table(bench, 0x5000)
+    job = await start_import(bench, TARGET_PULSE, 1, 0, 0x5000)
+    await finish_import(bench, job)
+    check_pulse_import_ok(bench, job, rows)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def dma_import_pulse_error(dut):
+    """A read error in mid-table stops the pulse rows, drains the bursts and leaves no half row."""
+    bench = await start(dut, 29, r_rate=0.8, r_latency=(2, 30), pulse_ready=0.5)
+    # Burst 1 beat 7 is table beat 23, the high half of row 11; burst 2 beat 0 is a low half.
+    for burst, beat, resp in ((1, 7, SLVERR), (2, 0, DECERR), (0, 0, SLVERR)):
+        sub = bench.sub
+        addr = 0x7_0000_0000
+        rows = write_pulse_table(bench, addr)
+        sub.r_errors = {(sub.ar_count + burst, beat): resp}
+        job = await start_import(bench, TARGET_PULSE, 3, 1, addr)
+        await finish_import(bench, job)
+        sub.r_errors = {}
+        error_cycle = next(c for c, r, _ in sub.r_log[job["r0"]:] if r == resp)
+        errors = new_pulses(bench, job, "imp_error")
+        assert len(errors) == 1 and not new_pulses(bench, job, "imp_done"), "one imp_error, no imp_done"
+        assert errors[0] > sub.r_log[-1][0], "imp_error before the last beat was drained"
+        assert sub.idle(), "outstanding read bursts were not drained"
+        assert not [a for c, a, n, since in sub.ar_log[job["ar0"]:] if since > error_cycle], "AR after the error"
+        writes = bench.pulse.writes[job["pulse0"]:]
+        late = [w for w in writes if w[2] > error_cycle]
+        assert not late, f"pulse row offered after the error: {late[:1]}"
+        want = [(3, 1, j, row) for j, row in enumerate(rows)]
+        assert [p for _, p, _ in writes] == want[:len(writes)], "pulse rows before the error are wrong"
+        error_beat = 16 * burst + beat
+        assert len(writes) <= error_beat // 2, f"{len(writes)} rows written for an error on beat {error_beat}"
+        dut._log.info(f"{resp=} on table beat {error_beat}: {len(writes)} rows written")
+
+        rows = write_pulse_table(bench, addr + 0x400)
+        job = await start_import(bench, TARGET_PULSE, 3, 1, addr + 0x400)
+        await finish_import(bench, job)
+        check_pulse_import_ok(bench, job, rows)

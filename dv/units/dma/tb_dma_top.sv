@@ -91,7 +91,14 @@ module tb_dma_top
     output logic                         lut_wr_bank,
     output logic         [          2:0] lut_wr_branch,
     output logic         [  LutIdxW-1:0] lut_wr_entry,
-    output logic         [         31:0] lut_wr_gain
+    output logic         [         31:0] lut_wr_gain,
+    // Pulse sink
+    output logic         [NumChains-1:0] pulse_wr_valid,
+    input  logic         [NumChains-1:0] pulse_wr_ready,
+    output logic         [ChainIdxW-1:0] pulse_wr_chain,
+    output logic                         pulse_wr_bank,
+    output logic         [          4:0] pulse_wr_row,
+    output logic         [PulseRowW-1:0] pulse_wr_data
 );
 
   mtp_cmd_t cmd;
@@ -101,6 +108,7 @@ module tb_dma_top
   mtp_cap_req_t exp_req;
   mtp_cap_rsp_t exp_rsp;
   mtp_lut_wr_t lut_wr;
+  mtp_pulse_wr_t pulse_wr;
   logic exp_rsp_valid;
   logic [CapSlotW-1:0] exp_acquire_slot;
   logic [2:0] ref_level;
@@ -225,13 +233,21 @@ module tb_dma_top
       .exp_release_slot (exp_release_slot),
       .lut_wr_valid     (lut_wr_valid),
       .lut_wr_ready     (lut_wr_ready),
-      .lut_wr           (lut_wr)
+      .lut_wr           (lut_wr),
+      .pulse_wr_valid   (pulse_wr_valid),
+      .pulse_wr_ready   (pulse_wr_ready),
+      .pulse_wr         (pulse_wr)
   );
 
-  assign lut_wr_chain  = lut_wr.chain;
-  assign lut_wr_bank   = lut_wr.bank;
+  assign lut_wr_chain = lut_wr.chain;
+  assign lut_wr_bank = lut_wr.bank;
   assign lut_wr_branch = lut_wr.branch;
-  assign lut_wr_entry  = lut_wr.entry;
-  assign lut_wr_gain   = lut_wr.gain;
+  assign lut_wr_entry = lut_wr.entry;
+  assign lut_wr_gain = lut_wr.gain;
+
+  assign pulse_wr_chain = pulse_wr.chain;
+  assign pulse_wr_bank = pulse_wr.bank;
+  assign pulse_wr_row = pulse_wr.row;
+  assign pulse_wr_data = pulse_wr.data;
 
 endmodule

@@ -27,5 +27,10 @@ def test_dma_import():
     simrun.run("tb_dma_top", "tb_dma", sources(), "dma", testcase="dma_import_lut")
 
 
+def test_dma_import_pulse():
+    simrun.run("tb_dma_top", "tb_dma", sources(), "dma",
+               testcase=["dma_import_pulse", "dma_import_pulse_error"])
+
+
 def test_dma_reset():
     simrun.run("tb_dma_top", "tb_dma", sources(), "dma", testcase="dma_reset_mid_transfer")

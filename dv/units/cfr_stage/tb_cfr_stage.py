@@ -1,0 +1,367 @@
+"""cocotb tests of mtp_cfr_stage, bit-exact against ref_cfr_stage on every output sample."""
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+import ref_cfr_stage as ref
+
+DEPTH = 192
+INDEX = 1
+# Clocks from a sample entering to the miss event of its peak
+MISS_DELAY = 33
+TAIL = DEPTH + 16
+
+
+def enabled(stages):
+    return int(stages > INDEX)
+
+
+def make_banks(rng):
+    """Bank 0 is a smooth pulse with a full-scale centre, bank 1 full-range random taps."""
+    t = np.arange(ref.TAPS) - ref.CENTRE
+    shape = np.sinc(t / 6.0) * (0.54 + 0.46 * np.cos(np.pi * t / (ref.CENTRE + 1)))
+    p0_i = np.round(32767 * shape).astype(np.int64) + rng.integers(-64, 64, ref.TAPS)
+    p0_q = rng.integers(-512, 512, ref.TAPS)
+    p0_i = np.clip(p0_i, -32768, 32767)
+    p1_i = rng.integers(-32768, 32768, ref.TAPS)
+    p1_q = rng.integers(-32768, 32768, ref.TAPS)
+    return [(p0_i, p0_q), (p1_i, p1_q)]
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.banks = None
+        self.refused = 0
+
+    async def start(self, banks):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.in_marker.value = 0
+        dut.in_i.value = 0
+        dut.in_q.value = 0
+        dut.cfg_stages.value = 0
+        dut.cfg_threshold.value = 0
+        dut.cfg_win_half.value = 0
+        dut.cfg_pulse_bank.value = 0
+        dut.mem_wr_en.value = 0
+        dut.mem_wr_bank.value = 0
+        dut.mem_wr_row.value = 0
+        dut.mem_wr_data.value = 0
+        cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
+        await ClockCycles(dut.clk, 3)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await self.load(banks)
+
+    async def write_rows(self, bank, rows, expect_refused=False):
+        dut = self.dut
+        for row, word in enumerate(rows):
+            await FallingEdge(dut.clk)
+            dut.mem_wr_en.value = 1
+            dut.mem_wr_bank.value = bank
+            dut.mem_wr_row.value = row
+            dut.mem_wr_data.value = word
+            await FallingEdge(dut.clk)
+            refused = int(dut.mem_wr_refused.value)
+            assert refused == int(expect_refused), f"bank {bank} row {row}: refused {refused}"
+            dut.mem_wr_en.value = 0
+
+    async def load(self, banks):
+        """Write bank 1, move the stage to bank 1 by a commit, then write bank 0 once it is idle."""
+        dut = self.dut
+        self.banks = banks
+        await self.write_rows(0, [0], expect_refused=True)
+        await self.write_rows(1, ref.bank_rows(*banks[1]))
+        await FallingEdge(dut.clk)
+        dut.in_marker.value = 1
+        dut.cfg_pulse_bank.value = 1
+        await FallingEdge(dut.clk)
+        dut.in_marker.value = 0
+        await ClockCycles(dut.clk, 40)
+        assert int(dut.bank_busy.value) == 2, f"bank_busy {int(dut.bank_busy.value)} after the switch"
+        await self.write_rows(0, ref.bank_rows(*banks[0]))
+        await ClockCycles(dut.clk, DEPTH + 8)
+
+    async def segment(self, x_i, x_q, commits, cut=None, imports=None):
+        """Reset, stream the samples with the commits (sample index -> settings), and check.
+
+        With cut set, the reset of the next segment comes after that many samples, and only
+        what the stage could finish before it is checked. imports maps a sample index to
+        (bank, new taps): the rows are offered from that sample on, one per clock, and a row
+        the memory refuses because the bank is busy is offered again in the next clock.
+        Every peak from the sample of the next commit on uses the new taps.
+        """
+        imports = imports or {}
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.in_marker.value = 0
+        await ClockCycles(dut.clk, 2)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+        x_i = np.concatenate([np.asarray(x_i, dtype=np.int64), np.zeros(TAIL, dtype=np.int64)])
+        x_q = np.concatenate([np.asarray(x_q, dtype=np.int64), np.zeros(TAIL, dtype=np.int64)])
+        cycles = len(x_i) if cut is None else cut
+        x_i = x_i[:cycles]
+        x_q = x_q[:cycles]
+
+        settings = []
+        live = {"stages": 0, "threshold": 0, "win_half": 0, "pulse_bank": 0}
+        current = (0, 0, 0, 0)
+        for n in range(cycles):
+            if n in commits:
+                live = commits[n]
+                current = (enabled(live["stages"]), live["threshold"], live["win_half"], live["pulse_bank"])
+            settings.append(current)
+        banks = [list(self.banks)] * cycles
+        writes = []
+        for start, (bank, taps) in sorted(imports.items()):
+            switch = min(n for n in commits if n > start)
+            for n in range(switch, cycles):
+                banks[n] = list(banks[n])
+                banks[n][bank] = taps
+            for row, word in enumerate(ref.bank_rows(*taps)):
+                writes.append((start, (bank, row, word)))
+            self.banks[bank] = taps
+        y_i, y_q, missed, peaks = ref.stage(x_i, x_q, settings, banks)
+
+        out_i = []
+        out_q = []
+        out_marker = []
+        miss_cycles = []
+        for n in range(cycles):
+            out_i.append(dut.out_i.value.to_signed())
+            out_q.append(dut.out_q.value.to_signed())
+            out_marker.append(int(dut.out_marker.value))
+            if int(dut.miss_event.value):
+                miss_cycles.append(n)
+            cfg = commits.get(n)
+            dut.in_marker.value = int(cfg is not None)
+            if cfg is not None:
+                dut.cfg_stages.value = cfg["stages"]
+                dut.cfg_threshold.value = cfg["threshold"]
+                dut.cfg_win_half.value = cfg["win_half"]
+                dut.cfg_pulse_bank.value = cfg["pulse_bank"]
+            dut.in_i.value = int(x_i[n]) & 0xFFFF
+            dut.in_q.value = int(x_q[n]) & 0xFFFF
+            write = writes[0][1] if writes and writes[0][0] <= n else None
+            dut.mem_wr_en.value = int(write is not None)
+            if write is not None:
+                dut.mem_wr_bank.value, dut.mem_wr_row.value, dut.mem_wr_data.value = write
+            await FallingEdge(dut.clk)
+            if write is not None:
+                if int(dut.mem_wr_refused.value):
+                    self.refused += 1
+                else:
+                    writes.pop(0)
+        dut.in_marker.value = 0
+        dut.in_i.value = 0
+        dut.in_q.value = 0
+        dut.mem_wr_en.value = 0
+        assert not writes, f"{len(writes)} import rows never accepted"
+
+        # Loop cycle n reads the outputs of the clock in which sample n is applied
+        errors = 0
+        for c in range(cycles):
+            m = c - DEPTH
+            want = (0, 0, 0) if m < 0 else (int(y_i[m]), int(y_q[m]), int(m in commits))
+            got = (out_i[c], out_q[c], out_marker[c])
+            if got != want:
+                errors += 1
+                if errors <= 8:
+                    dut._log.error(f"sample {m}: got {got}, expected {want}")
+        got_missed = [c - MISS_DELAY for c in miss_cycles]
+        limit = cycles - MISS_DELAY
+        want_missed = [n for n in missed if n < limit]
+        assert got_missed == want_missed, f"missed peaks {got_missed[:10]} expected {want_missed[:10]}"
+        assert errors == 0, f"{errors} of {cycles} output samples differ"
+        return peaks, missed
+
+
+def noise(rng, count, rms):
+    return (
+        np.round(rng.normal(0, rms, count)).clip(-32768, 32767).astype(np.int64),
+        np.round(rng.normal(0, rms, count)).clip(-32768, 32767).astype(np.int64),
+    )
+
+
+def cfg(stages=2, threshold=8000, win_half=3, pulse_bank=0):
+    return {"stages": stages, "threshold": threshold, "win_half": win_half, "pulse_bank": pulse_bank}
+
+
+@cocotb.test()
+async def isolated_peaks(dut):
+    rng = np.random.default_rng(11)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    x_i, x_q = noise(rng, 6000, 1500)
+    for n in range(100, 5900, 310):
+        angle = rng.uniform(0, 2 * np.pi)
+        amp = rng.uniform(12000, 32000)
+        x_i[n] = int(amp * np.cos(angle))
+        x_q[n] = int(amp * np.sin(angle))
+    peaks, missed = await bench.segment(x_i, x_q, {0: cfg(threshold=9000, win_half=4, pulse_bank=0)})
+    assert len(peaks) >= 18 and not missed, f"{len(peaks)} peaks, {len(missed)} missed"
+    peaks, missed = await bench.segment(x_i, x_q, {0: cfg(threshold=9000, win_half=2, pulse_bank=1)})
+    assert len(peaks) >= 18
+
+
+@cocotb.test()
+async def dense_peaks(dut):
+    rng = np.random.default_rng(12)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    for half, bank in ((0, 0), (1, 1), (2, 0), (7, 1)):
+        x_i, x_q = noise(rng, 4000, 9000)
+        peaks, missed = await bench.segment(x_i, x_q, {0: cfg(threshold=7000, win_half=half, pulse_bank=bank)})
+        dut._log.info(f"win_half {half}: {len(peaks)} peaks, {len(missed)} missed")
+        assert len(missed) > 0, "the dense signal should leave peaks without a generator"
+
+
+@cocotb.test()
+async def windows_and_ties(dut):
+    """Every window half-width by commit, with runs of equal power around peaks."""
+    rng = np.random.default_rng(13)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    count = 8 * 800
+    x_i, x_q = noise(rng, count, 3000)
+    for n in range(20, count - 20, 23):
+        amp = int(rng.integers(8000, 30000))
+        run = int(rng.integers(1, 5))
+        for k in range(run):
+            # Equal power with different phases: swapped rails and sign changes
+            x_i[n + k], x_q[n + k] = [(amp, 0), (0, -amp), (-amp, 0), (0, amp)][k % 4]
+    commits = {800 * h: cfg(threshold=int(rng.integers(5000, 9000)), win_half=h, pulse_bank=h & 1) for h in range(8)}
+    await bench.segment(x_i, x_q, commits)
+
+
+@cocotb.test()
+async def threshold_and_enable_changes(dut):
+    rng = np.random.default_rng(14)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    x_i, x_q = noise(rng, 3600, 5000)
+    commits = {
+        0: cfg(threshold=12000, win_half=5),
+        300: cfg(threshold=6000, win_half=5),
+        700: cfg(stages=1, threshold=6000, win_half=5),
+        1000: cfg(stages=3, threshold=0, win_half=6),
+        1400: cfg(stages=2, threshold=65535, win_half=6),
+        1800: cfg(stages=0, threshold=4000, win_half=1),
+        2100: cfg(stages=2, threshold=1, win_half=1),
+        2500: cfg(stages=2, threshold=9000, win_half=3),
+    }
+    await bench.segment(x_i, x_q, commits)
+
+
+@cocotb.test()
+async def bank_switch_while_playing(dut):
+    rng = np.random.default_rng(15)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    x_i, x_q = noise(rng, 6000, 6000)
+    commits = {n: cfg(threshold=9000, win_half=2, pulse_bank=k & 1) for k, n in enumerate(range(0, 6000, 230))}
+    peaks, missed = await bench.segment(x_i, x_q, commits)
+    assert len(peaks) > 80
+
+
+@cocotb.test()
+async def reset_mid_stream(dut):
+    rng = np.random.default_rng(16)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    x_i, x_q = noise(rng, 2000, 7000)
+    await bench.segment(x_i, x_q, {0: cfg(threshold=8000, win_half=1, pulse_bank=1)}, cut=1377)
+    x_i, x_q = noise(rng, 1500, 7000)
+    await bench.segment(x_i, x_q, {0: cfg(threshold=8000, win_half=1, pulse_bank=0)})
+
+
+@cocotb.test()
+async def import_into_idle_bank(dut):
+    """Rewrite bank 0 after a switch away, then select it again.
+
+    The first import is offered from the switch on, with one last peak on bank 0 just
+    before it still in the peak engine, so the rows must wait until that pulse ends.
+    """
+    rng = np.random.default_rng(17)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    x_i, x_q = noise(rng, 2400, 6000)
+    commits = {
+        0: cfg(threshold=8000, win_half=2, pulse_bank=0),
+        600: cfg(threshold=8000, win_half=2, pulse_bank=1),
+        1500: cfg(threshold=8000, win_half=2, pulse_bank=0),
+    }
+    taps = (rng.integers(-32768, 32768, ref.TAPS), rng.integers(-32768, 32768, ref.TAPS))
+    peaks, missed = await bench.segment(x_i, x_q, commits, imports={1000: (0, taps)})
+    assert any(n < 600 for n, _ in peaks) and any(n >= 1500 for n, _ in peaks)
+
+    x_i, x_q = noise(rng, 2400, 800)
+    x_i[597], x_q[597] = 25000, -9000
+    taps = (rng.integers(-32768, 32768, ref.TAPS), rng.integers(-32768, 32768, ref.TAPS))
+    bench.refused = 0
+    peaks, missed = await bench.segment(x_i, x_q, commits, imports={600: (0, taps)})
+    assert [n for n, _ in peaks if n < 600] == [597], f"peaks {peaks}"
+    assert bench.refused > 255, f"only {bench.refused} refused offers while the last pulse played"
+
+
+@cocotb.test()
+async def random_settings(dut):
+    """Random signal levels and random commits of every field, in long runs."""
+    rng = np.random.default_rng(18)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    for _ in range(2):
+        count = 12000
+        x_i, x_q = noise(rng, count, 1)
+        n = 0
+        commits = {}
+        while n < count:
+            length = int(rng.integers(200, 800))
+            rms = float(rng.choice([500, 3000, 8000, 14000]))
+            x_i[n : n + length], x_q[n : n + length] = noise(rng, min(length, count - n), rms)
+            commits[n] = cfg(
+                stages=int(rng.integers(0, 4)),
+                threshold=int(rng.choice([0, 1, int(rng.integers(2, 20000)), 65535])),
+                win_half=int(rng.integers(0, 8)),
+                pulse_bank=int(rng.integers(0, 2)),
+            )
+            n += length
+        peaks, missed = await bench.segment(x_i, x_q, commits)
+        dut._log.info(f"random settings: {len(peaks)} peaks, {len(missed)} missed")
+
+
+async def miss_chain(dut, length):
+    """Pulses on generator 0 exactly 255 samples apart, each from the other bank.
+
+    Each bank lies idle between its uses, so its row-0 copy is dropped and every pulse
+    fetches its own row 0. The run is repeated for all eight slot phases.
+    """
+    rng = np.random.default_rng(19)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    for phase in range(8):
+        first = 100 + phase
+        count = first + 255 * length + 100
+        x_i = np.zeros(count, dtype=np.int64)
+        x_q = np.zeros(count, dtype=np.int64)
+        commits = {0: cfg(threshold=8000, win_half=0, pulse_bank=0)}
+        for k in range(length):
+            n = first + 255 * k
+            x_i[n] = 20000
+            x_q[n] = -5000
+            if k:
+                commits[n - 20] = cfg(threshold=8000, win_half=0, pulse_bank=k & 1)
+        peaks, missed = await bench.segment(x_i, x_q, commits)
+        assert [g for _, g in peaks] == [0] * length and not missed, f"peaks {peaks}"
+
+
+@cocotb.test()
+async def miss_chain_6(dut):
+    await miss_chain(dut, 6)

@@ -1,0 +1,10 @@
+"""A run of seven back-to-back pulses that each fetch their own row 0, a known limit of the stage."""
+
+import cocotb
+
+from tb_cfr_stage import miss_chain
+
+
+@cocotb.test()
+async def miss_chain_7(dut):
+    await miss_chain(dut, 7)
