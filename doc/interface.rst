@@ -166,8 +166,15 @@ import target is built.
 PA control
 ----------
 
-The PA protection is not built in the current release. ``pa_en`` is low, ``pa_ramp`` is
-zero and ``pa_fault`` is ignored.
+Each chain has a PA enable, a ramp level and a fault input. ``pa_ramp`` is the ramp gain R
+that scales the chain's output (16384 is unity), and ``pa_en`` is high while the chain is
+enabled, no fault is latched and R is above zero or rising. ``pa_fault`` is asynchronous and
+is synchronized inside the block. A fault at the pin, or an over-power event of the chain's
+peak or average detector, latches the chain's fault and ramps R to zero, so the chain's DAC
+output is zero within 32 clocks (64 samples) of the pin changing or of the over-power sample
+leaving the predistorter. ``pa_en`` then falls and the ``PA_FAULT`` interrupt status of the
+chain is set. Output resumes only after software writes ``PA_CLEAR``. The exact ramp and
+detector arithmetic is in :doc:`spec/transmit`, section Output stage.
 
 Where requests meet
 -------------------

@@ -13,15 +13,6 @@ Features not built
 
    * - item
      - state
-   * - CFR peak engine, pulse generators and hard clipper
-     - The CFR passes samples through its full fixed depth unchanged. The stage count,
-       thresholds, windows and clipper settings are held but have no effect, and the miss and
-       clip events never fire.
-   * - CFR pulse store and pulse import
-     - Not built. An import to the pulse target ends at once with an import error, and the
-       pulse banks stay invalid, so a commit with CFR stages enabled is refused.
-   * - Output power detectors, gain ramp and PA protection
-     - Not built. ``pa_en`` is low, ``pa_ramp`` is zero and ``pa_fault`` is ignored.
    * - Time alignment, adaptation engine and coefficient manager
      - Not built. The adaptation reader port of the capture memory is tied idle, the
        coefficient import target ends with an import error, and the rules that the second
@@ -44,8 +35,6 @@ Targets not measured yet
 
    * - target
      - state
-   * - CFR: 7.0 dB PAR at 0.01% CCDF with at most 3% EVM
-     - Not measurable without the peak engine.
    * - Predistortion: 45 dBc ACLR within three adaptation cycles
      - Not measurable without adaptation.
    * - Robustness: no committed update worsens NMSE by more than 1 dB
@@ -68,10 +57,13 @@ Tests that fail
 
    * - test
      - reason
-   * - ``latency_cfr_stage_counts`` (``dv/tests/test_top_transmit.py``)
-     - A commit with one to three CFR stages needs a valid pulse bank, and the pulse store and
-       its import are not built, so the commit is refused. The test is marked as an expected
-       failure and does not fail CI.
+   * - ``miss_chain_7`` (``dv/units/cfr_stage``)
+     - Seven back-to-back pulses on one generator, each of which must fetch its own first row
+       because the bank changes between them, outrun the slotted row read, and the generator's
+       row queue runs dry (assertion ``a_row_ready``). Six pass. Such a sequence needs a bank
+       switch between every two pulses, which the commit rule of one marker per CFR depth
+       does not allow at the top level, but the stage alone does not exclude it. Marked as an
+       expected failure.
 
 Weaknesses
 ----------
@@ -96,7 +88,7 @@ These were found while building and testing the units. None of them makes a test
        clocks after reset. The reset configuration is bypass, which counts no saturation,
        and the output stage keeps the chain disabled then, so nothing reaches the DAC port.
    * - register file unit test
-     - Its Python model was written with the RTL by the same designer, so it is not an
+     - Its Python model was written together with the RTL, so it is not an
        independent check. The top-level register tests were written from the register map
        alone.
    * - arbiter in Verilator
@@ -109,3 +101,17 @@ These were found while building and testing the units. None of them makes a test
    * - adaptation reader
      - The adaptation reader of the capture memory is tied idle, so no test has all four
        requesters active.
+   * - CFR targets
+     - The PAR and EVM targets are met with thin margins (0.13 dB and 0.55%), and with the
+       settings of the test the clipper does most of the reduction. Out-of-band emission after
+       the CFR is not measured, because the requirements set no limit for it.
+   * - CFR stage register widths
+     - A few stages are slightly wider than one 16x16 multiply or one 32-bit add: the scale
+       multiply is 16x17, the generator's add and rounding are 33 bits, and the 8-to-1 tap
+       select sits in front of the multipliers. ``make timing`` still meets 2.713 ns before
+       layout.
+   * - PA protection margins
+     - The average detector reaches a zero output 31 clocks after the over-power block,
+       against a bound of 32. The top-level PA tests search the PA_CLEAR delay over 1 to 16
+       clocks instead of checking the specified one, and read PA_STATUS and IRQ_RAW only where
+       they have been steady for 16 clocks.

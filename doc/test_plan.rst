@@ -30,7 +30,7 @@ Unit tests
      - exact depth of data and marker, slice loads, saturation, disabled chain, reset in
        traffic
    * - ``dv/units/dpd``, ``dv/units/dpd_tb``
-     - the designer's basic test, and the predistorter's own testbench: random LUTs on every
+     - a basic test, and the predistorter's own testbench: random LUTs on every
        branch, bank swaps under writes with a check that no pair mixes banks, latency in
        every mode, reset in traffic
    * - ``dv/units/obs``

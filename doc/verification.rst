@@ -620,3 +620,307 @@ One survivor is waived, of the two the rules allow:
   and the NCO word is still zero until the first commit, so no output can differ. eqy pairs
   the register in both designs and reports its next-state functions as different, so it
   cannot prove this, and a partitioned run did not finish in 15 minutes.
+
+PA protection tests
+-------------------
+
+The output stage protection has its own part of the reference model, ``mtp_model.protect``.
+Unlike the rest of the model it runs clock by clock, because the ramp gain, the detectors and
+the fault latch depend on time and not only on the sample index. Clock t counts from reset as in
+Transmit path, section Output stage, so pair t - 688 is at the DAC port in clock t. The model
+takes the y1 pairs that ``run_chain`` returns (the output gain applied, zero where the chain is
+disabled), the protection fields of the pair at the DAC port in each clock, the ``pa_fault``
+level at each rising edge and the clear pulses. It returns R(t), ``pa_en``, the fault latch with
+its three cause bits, the clocks that raise the PA_FAULT interrupt, and the DAC pairs
+y = round(y1 * R(t), 14). The protection fields are not part of ``ChainConfig``, so a test gives
+them as a second ``Schedule`` of ``ProtectConfig`` entries on the same commit strobes.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The rising edge that starts clock 0 still falls in reset, so the synchronizer first samples
+  the pin at the edge that starts clock 1. A pin held high through a reset therefore latches in
+  clock 3.
+* The average detector uses ``protect_enable`` and ``avg_threshold`` of the pair at the DAC port
+  in the clock that ends the block.
+* The specification does not give the number of clocks from a PA_CLEAR write to the clear pulse
+  at the output stage. The tests try every delay from 1 to 16 clocks after the access cycle and
+  pass when one of them reproduces the whole run, and they log the delays that fit.
+* It also gives no delay from the latch to PA_STATUS and IRQ_RAW. Every read of those registers
+  is placed where the model has been steady for at least 16 clocks and is compared with the
+  model in its access cycle.
+
+Model tests
+~~~~~~~~~~~
+
+``dv/model/test_protect_model.py`` checks the model against the rules and the worked example of
+the specification.
+
+============================================  ===================================================
+test                                          check
+============================================  ===================================================
+``test_unity_ramp_passes_y1_exactly``         R = 16384 gives y = y1 on random full-range pairs
+``test_ramp_rounding_of_negative_samples``    round half up on both signs and at the rail limits
+``test_specification_example``                ramp step 256 reaches unity in 64 clocks, a peak
+                                              in clock 1000 gives R(1004) = 15360, R(1019) = 0
+                                              and ``pa_en`` low from 1019
+``test_timing_table_and_bound``               first reduced and first zero R for the peak,
+                                              average and pin causes, each within 32 clocks
+``test_pin_cause_*``                          pin cause without ``protect_enable``, and the
+                                              reset edge of the synchronizer
+``test_fault_is_sticky_*``                    latch held after the pin falls, a clear with the
+                                              pin high relatches and raises the interrupt again,
+                                              ramp up four clocks after the latch clears
+``test_clear_*``                              a clear while the detector trips relatches, and a
+                                              clear in a quiet clock releases the latch until
+                                              the next cause
+``test_peak_threshold_*``                     strict comparison, either sample of a pair, off
+                                              without ``protect_enable``
+``test_average_matches_block_mean``           block events against a NumPy mean of each block
+``test_window_change_*``                      the first block after a window change runs from
+                                              the previous block end
+``test_at_clocks_*``                          pairs, enables and settings placed 688 clocks late
+============================================  ===================================================
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+``dv/tests/test_top_pa.py`` runs the cases of ``tb_pa.py`` on the full design. Each case enables
+all four chains with one 100 MHz NR carrier each, and the chains without a fault use ramp steps
+of 0, 300 and 4000. A monitor samples ``pa_en`` and ``pa_ramp`` in every clock. Over 6,000 clocks
+from the first pair at the DAC port (2,000 after the restart in the reset case), every chain is
+compared with the model clock by clock in its DAC data, ``dac_valid``, ``pa_en`` and
+``pa_ramp``, which must equal R(t). The zero bound is measured on the recorded DAC data itself. The last nonzero pair must come less than 32 clocks after the pin
+change, or after the over-power pair left the predistorter (8 clocks before it is at the DAC
+port, and for a block, its last pair).
+
+==============================  ===============================================================
+test                            check
+==============================  ===============================================================
+``pin_fault_mid_traffic``       pin of chain 2 raised at a random clock and phase. PA_STATUS,
+                                IRQ_RAW and ``irq`` show the fault. A clear with the pin high
+                                relatches and raises the interrupt again, the latch holds after
+                                the pin falls, and a clear then ramps the chain up at 256 per
+                                clock
+``peak_over_power``             chain 0 with the peak threshold at the largest sample power of
+                                its stream at carrier gain 8000. Commits raise the carrier gain
+                                to 24000 and take it back one marker later. A clear during the
+                                high gain, then a clear after it, with the same checks
+``average_over_power``          the same on chain 3 with 256-clock blocks and the average
+                                threshold at twice the largest 256-pair mean at the low gain
+``ramp_steps_at_enable``        steps 0, 3, 100 and 5000 on chains 0 to 3, which reach unity
+                                after 1, 5,462, 164 and 4 clocks
+``reset_with_latched_fault``    chain 0 latched by its pin and chain 2 by the peak detector,
+                                then a reset mid-cycle with the pin high. ``pa_en`` and ``irq``
+                                are low in reset. A PA_STATUS read with its setup phase in the
+                                first clock out of reset completes without a wait state and
+                                reads 0. Chain 0 relatches from its pin and chain 2 does not, and
+                                ``pa_en`` and ``pa_ramp`` are zero. The pin then falls, chain 0
+                                is cleared, and all chains restart at ramp step 64, bit-exact
+==============================  ===============================================================
+
+The five cases and the 13 model tests pass. ``make test`` runs both files, and the PA file
+takes about two and a half minutes with its build. The clocks from the reference to the last
+nonzero pair, which ``test_top_pa.py`` logs in ``make test``, meet the 32-clock bound of the
+specification:
+
+============================  ===================================================  ======
+cause                         reference                                            clocks
+============================  ===================================================  ======
+pin (chain 2)                 the clock in which the pin changed                   22
+peak detector (chain 0)       the over-power pair leaving the predistorter         27
+average detector (chain 3)    the last pair of the block leaving the predistorter  31
+============================  ===================================================  ======
+
+In each run with a clear under a fault, exactly one clear delay fits, 1 clock after the access
+cycle. In ``reset_with_latched_fault`` the chain is still disabled when the clear arrives, so
+every delay fits there.
+
+These gaps remain:
+
+* The clear delay is found from the run, not taken from the specification, so a clear that
+  arrives a constant 1 to 16 clocks late would still pass.
+* PA_STATUS and IRQ_RAW are checked only in steady spans, so their path delays are not checked,
+  and ``irq`` is sampled once per fault case.
+* A pin pulse shorter than a clock, a pin change within 40 ps of a rising edge, a chain disabled
+  while a fault is latched, and a window change at the top level are not tested. The window
+  change is covered by the model tests only.
+* After the reset, the relatch of the pin held high is seen only through PA_STATUS and
+  IRQ_RAW, because the chain is disabled and R stays zero until the restart.
+* Every case runs on one fixed seed.
+
+CFR tests
+---------
+
+The CFR model is ``mtp_model.cfr``. ``run_cfr`` takes the composite samples of one chain from
+sample 0 after reset, the CFR settings of every sample (``CfrSettings``, built from a
+``Schedule`` so that a commit applies from sample 3 * k0) and both pulse banks as integer taps.
+It returns the output samples, the peaks of each stage with the generator each one got (-1 for
+a miss), and the clip events. The power, peak qualifier, scale and clipper work on whole
+arrays, and only the generator allocation loops, over the peaks. When a bank is rewritten
+during a run, the caller passes one pair of banks per version and the version that applies to
+each sample.
+
+The transmit model does not call the CFR yet. ``cfr.apply_to_chain`` takes a result of
+``run_chain``, runs the CFR on its composite samples and recomputes the half-band filter, the
+predistorter and the output stage from the CFR output, and ``cfr.run_chain_cfr`` does both
+steps. The top-level CFR tests model their chains this way.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A generator whose last peak was at sample n' is free for a peak at n when n - n' >= 255,
+  which is its pulse ending before sample n - 127.
+* A disabled stage qualifies no peak, so it raises no miss event.
+* A peak near sample 0 plays only the taps that land on sample 0 or later.
+* A peak reads the bank contents written before the commit that applies to its sample. The
+  unit tests never commit the selection of a bank while rows into it are still held, and at
+  the top level such a commit is refused, because the bank stays invalid until its import ends.
+
+Cancellation pulse
+~~~~~~~~~~~~~~~~~~
+
+The test pulses come from ``cfr.design_pulse``. For each carrier of a layout it takes a sinc of
+the carrier's occupied bandwidth (12 subcarriers of 30 kHz per resource block) moved to the
+carrier's NCO offset, adds the carriers, applies a Kaiser window (beta 6) over the 255 taps and
+scales the sum so that tap 127 is 32767 + 0j, then rounds to Q1.15. Each carrier is weighted by
+its gain over the square root of its bandwidth, so the cancellation noise falls on each carrier
+in proportion to its power. The layouts and settings are in ``dv/tests/cases/cfr_two_carrier.py``.
+
+========  ==========================  ==========================  =========
+layout    carrier 0                   carrier 1                   gains
+========  ==========================  ==========================  =========
+A         100 MHz at -45 MHz, 256QAM  40 MHz at +60 MHz, 64QAM    11000
+B         60 MHz at -30 MHz, 64QAM    20 MHz at +70 MHz, 256QAM   12000
+========  ==========================  ==========================  =========
+
+Every carrier is at 15 dB below full scale before its gain. Two sets of settings are used:
+
+=============  ======================  ================  =========
+settings       stage thresholds        ``win_half``      clipper
+=============  ======================  ================  =========
+targets        15000, 15000, 15000     3, 3, 3           12150
+stress         10500, 9800, 9200       1, 3, 7           9500
+=============  ======================  ================  =========
+
+The target settings leave most of the work to the clipper. Lower stage thresholds cost more EVM
+for the same PAR, because all of the cancellation noise falls in the carriers, while part of
+the clipper's noise falls outside them. The specification sets no out-of-band limit for the CFR
+output, and these tests measure none.
+
+Model tests
+~~~~~~~~~~~
+
+``dv/model/test_cfr_model.py`` holds a second, plain transcription of the specification that
+works one sample at a time with Python integers, and compares the model with it.
+
+==================================================  ================================================
+test                                                check
+==================================================  ================================================
+``test_matches_transcription_with_commits``         four seeds of bursty samples, random pulses and
+                                                    five random commits, output and event counts
+``test_transcription_sees_misses_and_saturation``   a case with misses in every stage, clips and
+                                                    saturated stage outputs, same comparison
+``test_isolated_peak_is_cut_to_threshold``          a worked example, a = 10923 for T = 10000 and
+                                                    a magnitude of 15000
+``test_threshold_is_strict``                        p = T^2 is not a peak
+``test_window_and_tie_rule``                        equal neighbours and each window size
+``test_samples_before_reset_are_zero``              a peak at sample 1 after a smaller sample 0
+``test_generator_allocation_and_free_rule``         the ninth close peak misses, and a generator is
+                                                    free 255 samples after its peak but not 254
+``test_disabled_stages_pass_through``               ``stages`` = 0 and the clipper off give y = x
+``test_clipper_worked_values``                      worked values and magnitudes at the threshold
+``test_bank_follows_the_peak_across_a_commit``      a pulse straddling a bank switch
+``test_pulse_table_layout``                         rows, beats and the import table agree
+``test_pulse_design_fits_the_layout``               over 99 % of the pulse energy in the carriers
+``test_chain_with_cfr_off_equals_transmit_model``   ``run_chain_cfr`` with the CFR off equals
+                                                    ``run_chain``
+``test_chain_with_cfr_reduces_peaks``               three stages lower the largest magnitude
+``test_rewritten_bank_applies_from_its_version``    bank versions apply by sample
+==================================================  ================================================
+
+Unit testbench
+~~~~~~~~~~~~~~
+
+``dv/units/cfr_tb`` runs ``mtp_cfr`` with one sample per clock. The chain configuration
+changes in the clock of each marker and holds until the next marker, at least 700 clocks later,
+and the bits outside the CFR slice are random. Both banks are loaded through the pulse write
+port before the stream starts: bank 1, then a marker selecting it, then bank 0. Every output
+sample is compared with the model at a depth of 616 clocks, the markers must leave with their
+samples, and the miss and clip pulses are counted per stage and compared with the model's
+events. The stream is followed by 765 zero samples, so that the events of the last pulse tails
+are counted too.
+
+================================  ==========================================================
+test                              check
+================================  ==========================================================
+``random_configs_and_commits``    bursty samples, random stage counts, thresholds, windows,
+                                  banks and clipper settings over ten commits
+``generators_run_out``            peaks 17 samples apart, misses in every stage
+``two_nr_carriers``               the composite of layout A from the transmit model with its
+                                  pulse and the stress settings, then two stages on bank 1
+``bank_switches_straddled``       switches 0 to 1 to 0 with a pulse straddling the first
+``bank_rewritten_after_switch``   the same while bank 0 is rewritten right after the first
+                                  switch. The rows must be held, the straddling pulses
+                                  must use the old taps and later ones the new
+================================  ==========================================================
+
+Top-level CFR tests
+~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_top_cfr.py`` runs on the harness with ``NumChains`` = 4 and imports every pulse
+over AXI with target 0. Each test compares every recorded DAC clock with the model bit-exactly,
+as the transmit tests do.
+
+==================================  ========================================================
+test                                check
+==================================  ========================================================
+``two_carriers_bit_exact``          layout A on all four chains with three stages, the
+                                    clipper and the stress settings, with the miss and clip
+                                    counters against the model
+``par_and_evm_targets``             layout A on all four chains with the target settings,
+                                    the PAR and EVM targets
+``layout_change_with_new_pulse``    layout A with its pulse in bank 1, then the pulse of
+                                    layout B imported into bank 0 while the stream runs,
+                                    and one commit to layout B on bank 0
+``latency_stage_counts``            688 clocks with one, two and three stages, with the
+                                    clipper, and with the clipper alone, every enabled stage
+                                    finding peaks
+==================================  ========================================================
+
+The PAR is measured at the composite rate on the CFR output of the RTL. With the predistorter
+in bypass and unity output gain, the second sample of each DAC pair is z[2n + 1] = s[n - 4],
+the CFR output itself. Each chain records 65,536 clocks. The PAR is the ratio of the power
+that 0.01 % of the samples exceed to the mean power, over the samples of all four chains.
+
+For the EVM each carrier is moved to 0 Hz with its exact NCO phase, filtered (301 taps) and
+taken down to 122.88 Msps, and each OFDM symbol that lies wholly in the recording (four per
+carrier) goes through a 4,096-point FFT after its cyclic prefix. The resource elements are
+equalized per subcarrier with the response that the same receiver measures on the model's
+composite without CFR, which removes the DUC filter response and the receiver's delay. The EVM
+of that path without CFR is reported next to each figure.
+
+The figures below come from the ``par_and_evm_targets`` case, which runs under ``make test``.
+The requirement is a PAR of 7.0 dB or less at no more than 3 % EVM per carrier.
+
+========  =============  ==========  ==========  =====================
+chain     carrier        EVM, %      symbols     without CFR, %
+========  =============  ==========  ==========  =====================
+0         0 (100 MHz)    2.45        4           0.05
+0         1 (40 MHz)     2.20        4           0.02
+1         0 (100 MHz)    2.06        4           0.09
+1         1 (40 MHz)     1.53        4           0.02
+2         0 (100 MHz)    2.31        4           0.07
+2         1 (40 MHz)     1.92        4           0.02
+3         0 (100 MHz)    2.22        4           0.07
+3         1 (40 MHz)     1.72        4           0.02
+========  =============  ==========  ==========  =====================
+
+The PAR at 0.01 % CCDF is 6.87 dB over 262,128 composite samples, against 9.78 dB for the same
+samples without CFR in the model. The stimulus is fixed by its seeds, so the figures repeat
+exactly, and the margins are small (0.13 dB of PAR and 0.55 % of EVM). The EVM rests on four
+symbols of each of eight carriers.
+
+Not covered yet: a reset in the middle of the stream at the unit level, the ``chain`` field of
+a row write, and a row write held only by a configuration still in flight rather than by a
+playing pulse.

@@ -213,7 +213,12 @@ EXP_DONE     ``cmd_status.exp_done``
 EXP_ERROR    ``cmd_status.exp_error``
 IMP_DONE     ``cmd_status.imp_done``
 IMP_ERROR    ``cmd_status.imp_error``
+PA_FAULT     ``pa_fault_set[ch]``, bit 14 + ch, when a chain's PA fault latches
 ============ ===============================================================
+
+PA_STATUS reads the output stages' ``pa_status`` inputs live, four bits per chain. A write of
+1 to a PA_CLEAR bit in access cycle w pulses ``pa_clear`` of that chain in cycle w + 1. Bits
+of chains at or above ``NumChains`` are ignored.
 
 Reset
 -----
@@ -231,5 +236,6 @@ is bypassed (``dpd.bypass`` = 1) because the LUT contents are unknown. The carri
 chain output gain are 16384 (1.0 in Q2.14), so a chain that software enables passes its carriers
 at unity gain. The arbiter window is 4096 cycles, the largest legal value (0 is not legal), every
 budget is 4096 grants, which never blocks a requester, and every weight is 1. All other fields are
-0. Among these, the output ramp step and the capture power ratio window must be set by software
-before a chain is enabled or a capture is screened.
+0. Among these, the capture power ratio window must be set by software before a capture is
+screened. A ramp step of 0 means no ramp, so a chain that software enables starts at full
+gain.

@@ -5,6 +5,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge
 
 from dfe_env import Dfe, DfeTestError, Stream, compare_dac, expect, measure_latency, model_chain, schedule_from
+from tb_top_cfr import import_pulse
 from mtp_model import (
     LATENCY,
     UNITY_GAIN,
@@ -339,11 +340,15 @@ async def latency_cfr_stage_counts(dut):
     """Latency with one, two and three CFR stages and with the clipper enabled."""
     dfe = Dfe(dut, seed=15)
     await dfe.start()
+    # A commit with stages on needs a valid pulse bank. No sample reaches the thresholds, so
+    # the pulse contents never show, and bank 1 is free for the import after reset.
+    for chain in range(dfe.chains):
+        await import_pulse(dfe, chain, 1, np.zeros((255, 2), dtype=np.int64))
     base = bypass_modes(dfe.chains)[0][0]
     modes = []
     for stages, clip in ((0, True), (1, False), (2, False), (3, False), (3, True)):
         cfr = CfrConfig(stages=stages, thresholds=(0xFFFF,) * 3, win_half=(2, 2, 2), clip_enable=clip,
-                        clip_threshold=0xFFFF)
+                        clip_threshold=0xFFFF, pulse_bank=1)
         modes.append({chain: ChainConfig(enable=True, carriers=base.carriers, cfr=cfr) for chain in range(dfe.chains)})
     await run_segments(dfe, modes, label="CFR stages")
 

@@ -13,14 +13,7 @@ TRANSMIT = [
     "four_chains_random_lut",
     "carrier_underflow",
     "latency_carriers_and_chains",
-    pytest.param(
-        "latency_cfr_stage_counts",
-        marks=pytest.mark.xfail(
-            strict=True,
-            reason="known issue: a commit with CFR stages on needs a valid pulse bank, "
-            "and the pulse store and its import are not built",
-        ),
-    ),
+    "latency_cfr_stage_counts",
     "latency_lut_modes",
     "layout_change",
     "quick_commits_dr3",

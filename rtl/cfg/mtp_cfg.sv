@@ -37,7 +37,12 @@ module mtp_cfg
     input  mtp_cmd_status_t cmd_status,
     /* verilator lint_on UNUSEDSIGNAL */
     output mtp_bank_use_t   bank_use,
-    output logic            irq
+    output logic            irq,
+
+    // PA protection of each chain: bit 0 fault latched, then the pin, peak and average causes
+    input  logic [MaxChains-1:0][3:0] pa_status,
+    input  logic [MaxChains-1:0]      pa_fault_set,
+    output logic [MaxChains-1:0]      pa_clear
 );
 
   localparam int unsigned ChainsW = 4;
@@ -98,6 +103,7 @@ module mtp_cfg
   logic [15:0] cap_drop_q;
   logic [CapPowerW-1:0] cap_ref_power_q;
   logic [CapPowerW-1:0] cap_fb_power_q;
+  logic [MaxChains-1:0] pa_clear_q;
 
   // Commit block
   logic commit_pending;
@@ -165,7 +171,7 @@ module mtp_cfg
   ) && chain_word_mapped(
       word
   );
-  assign in_global = aligned && (region == RegionGlobal) && (word <= WordIrqEnable);
+  assign in_global = aligned && (region == RegionGlobal) && (word <= WordPaClear);
   assign in_command = aligned && (region == RegionCommand) && (word <= WordImpStatus);
   assign in_event = aligned && (region == RegionEvent) && chain_mapped(
       event_chain
@@ -219,6 +225,14 @@ module mtp_cfg
         end
         WordIrqStatus: read_value[IrqSources-1:0] = irq_raw & irq_enable;
         WordIrqEnable: read_value[IrqSources-1:0] = irq_enable;
+        WordPaStatus: begin
+          for (int unsigned ch = 0; ch < NumChains; ch++) begin
+            for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
+              read_value[4*bit_index+ch] = pa_status[ch][bit_index];
+            end
+          end
+          read_only = 1'b1;
+        end
         default: read_value = '0;
       endcase
     end else if (in_command) begin
@@ -455,6 +469,20 @@ module mtp_cfg
 
   assign cmd = cmd_q;
 
+  // PA fault clear pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pa_clear_q <= '0;
+    end else begin
+      pa_clear_q <= '0;
+      if (trigger && in_global && (word == WordPaClear)) begin
+        for (int unsigned ch = 0; ch < NumChains; ch++) pa_clear_q[ch] <= wdata_q[ch];
+      end
+    end
+  end
+
+  assign pa_clear = pa_clear_q;
+
   // Outcome of the last capture
   assign cap_outcome = cmd_status.cap_done || cmd_status.cap_fail || cmd_status.cap_discard;
 
@@ -511,6 +539,7 @@ module mtp_cfg
       .exp_error       (cmd_status.exp_error),
       .imp_done        (cmd_status.imp_done),
       .imp_error       (cmd_status.imp_error),
+      .pa_fault_set    (pa_fault_set),
       .clear           (trigger && in_event),
       .clear_chain     (event_chain),
       .clear_index     (event_index),

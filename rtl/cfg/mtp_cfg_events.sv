@@ -11,13 +11,14 @@ module mtp_cfg_events
     input logic clk,
     input logic rst_n,
 
-    input mtp_event_t events,
-    input logic       cap_done,
-    input logic       cap_fail,
-    input logic       exp_done,
-    input logic       exp_error,
-    input logic       imp_done,
-    input logic       imp_error,
+    input mtp_event_t                 events,
+    input logic                       cap_done,
+    input logic                       cap_fail,
+    input logic                       exp_done,
+    input logic                       exp_error,
+    input logic                       imp_done,
+    input logic                       imp_error,
+    input logic       [MaxChains-1:0] pa_fault_set,
 
     // Counter clear, one chain and counter per write
     input logic                       clear,
@@ -115,6 +116,9 @@ module mtp_cfg_events
     raw_set[IrqExpError] = exp_error;
     raw_set[IrqImpDone]  = imp_done;
     raw_set[IrqImpError] = imp_error;
+    for (int unsigned ch = 0; ch < NumChains; ch++) begin
+      raw_set[IrqPaFault+ch] = pa_fault_set[ch];
+    end
   end
 
   always_comb begin

@@ -29,6 +29,8 @@ package mtp_cfg_reg_pkg;
   localparam word_idx_t WordIrqRaw = 6'h06;
   localparam word_idx_t WordIrqStatus = 6'h07;
   localparam word_idx_t WordIrqEnable = 6'h08;
+  localparam word_idx_t WordPaStatus = 6'h09;
+  localparam word_idx_t WordPaClear = 6'h0a;
 
   // Command registers, word index in RegionCommand
   localparam word_idx_t WordCapStart = 6'h00;
@@ -113,7 +115,8 @@ package mtp_cfg_reg_pkg;
   localparam int unsigned IrqExpError = IrqCapDone + 3;
   localparam int unsigned IrqImpDone = IrqCapDone + 4;
   localparam int unsigned IrqImpError = IrqCapDone + 5;
-  localparam int unsigned IrqSources = IrqCapDone + 6;
+  localparam int unsigned IrqPaFault = IrqCapDone + 6;
+  localparam int unsigned IrqSources = IrqPaFault + MaxChains;
 
   // Commit and import results
   typedef enum logic [2:0] {

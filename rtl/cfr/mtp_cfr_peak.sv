@@ -152,7 +152,7 @@ module mtp_cfr_peak
 
   always_comb begin
     for (int k = 1; k <= MaxHalf; k++) begin
-      in_window[k] = 32'(k) <= 32'(half_cmp_q);
+      in_window[k] = k <= 32'(half_cmp_q);
     end
   end
 

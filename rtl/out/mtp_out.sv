@@ -1,8 +1,8 @@
-// Output stage of one chain. Each rail of the sample pair is scaled by the
-// output gain in Q2.14, rounded and saturated to 16 bits on its way to the DAC
-// port. The gain and the chain enable are loaded when the commit marker arrives,
-// and the enable then travels with each pair to the DAC port. A disabled chain
-// drives zero with dac_valid low.
+// Output stage of one chain. Each rail is scaled by the output gain in Q2.14,
+// rounded and saturated to 16 bits, then multiplied by the ramp gain on its way to
+// the DAC port. A PA fault at the pin or an over-power event from the detectors
+// latches the chain's fault and ramps the gain to zero, after which pa_en falls
+// and the output stays at zero until software clears the fault.
 module mtp_out
   import mtp_pkg::*;
 (
@@ -18,48 +18,123 @@ module mtp_out
     /* verilator lint_on UNUSEDSIGNAL */
     output logic           [63:0] dac_data,
     output logic                  dac_valid,
-    output logic           [ 1:0] out_sat_event
+    output logic           [ 1:0] out_sat_event,
+
+    // PA fault pin, asynchronous, active high
+    input  logic             pa_fault,
+    input  logic             pa_clear,
+    output logic             pa_en,
+    output logic [GainW-1:0] pa_ramp,
+    // Bit 0 fault latched, then the pin, peak and average causes
+    output logic [      3:0] pa_status,
+    output logic             pa_fault_set
 );
 
   localparam int unsigned Rails = 4;
   localparam int unsigned ProductW = 32;
   localparam int unsigned GainFracBits = 14;
   localparam int unsigned ScaleStages = 4;
-  localparam int unsigned TailDepth = LatOut - ScaleStages;
+  localparam int unsigned RampStages = 2;
+  localparam int unsigned TailDepth = LatOut - ScaleStages - RampStages;
+  localparam int unsigned RampW = 15;
+  localparam int unsigned MarkerTaps = 9;
+
+  // Stage of each configuration copy, counted from the input register as stage 1
+  localparam int unsigned StepStage = 3;
+  localparam int unsigned WindowStage = 4;
+  localparam int unsigned PeakStage = 6;
+  localparam int unsigned AvgStage = 10;
+
+  // Stages at which the detector flags appear, and the bound to a zero output
+  localparam int unsigned PeakEventStage = 7;
+  localparam int unsigned AvgEventStage = 11;
+  localparam int unsigned SyncDepth = 2;
+  localparam int unsigned FaultBound = 32;
 
   typedef logic signed [SampleW-1:0] rail_t;
   typedef logic signed [SampleW:0] factor_t;
   typedef logic signed [ProductW-1:0] product_t;
+  typedef logic [RampW-1:0] ramp_t;
 
   localparam product_t RoundHalf = product_t'(1 << (GainFracBits - 1));
   localparam rail_t RailMax = rail_t'(2 ** (SampleW - 1) - 1);
   localparam rail_t RailMin = rail_t'(-(2 ** (SampleW - 1)));
+  localparam ramp_t RampUnity = ramp_t'(1 << GainFracBits);
+  localparam ramp_t RampFall = ramp_t'(1024);
 
   typedef struct packed {
     logic       valid;
     logic [1:0] sat;
     mtp_pair_t  pair;
+  } scaled_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       pa_en;
+    ramp_t      ramp;
+    logic [1:0] sat;
+    mtp_pair_t  pair;
   } dac_word_t;
 
-  if (LatOut < ScaleStages) begin : g_depth_check
+  typedef struct packed {
+    logic avg;
+    logic peak;
+    logic pin;
+  } cause_t;
+
+  if (LatOut < ScaleStages + RampStages) begin : g_depth_check
     $error("mtp_out: LatOut is shorter than the scaling pipeline");
   end
 
-  // Held configuration
-  // The ramp, the power detectors and PA protection will read the rest of the
-  // output slice. Until they are built only the gain is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  mtp_out_cfg_t out_cfg_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         enable_q;
+  // Marker position
+  logic [MarkerTaps:1] marker_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_cfg_q <= '0;
-      enable_q  <= 1'b0;
-    end else if (din.marker) begin
-      out_cfg_q <= chain_cfg.out;
-      enable_q  <= chain_cfg.enable;
+      marker_q <= '0;
+    end else begin
+      marker_q <= {marker_q[MarkerTaps-1:1], din.marker};
+    end
+  end
+
+  // Held configuration
+  // Each copy is loaded as the marker pair enters the stage that uses it, and the
+  // later copies load from the earlier ones, so the next marker at din cannot
+  // reach a copy before the current pair has passed it.
+  mtp_out_cfg_t             out_cfg_q;
+  logic                     enable_q;
+  logic         [GainW-1:0] step_q;
+  logic         [      3:0] window_q;
+  logic                     protect_q;
+  logic         [     31:0] peak_threshold_q;
+  logic         [     31:0] avg_threshold_next_q;
+  logic         [     31:0] avg_threshold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_cfg_q            <= '0;
+      enable_q             <= 1'b0;
+      step_q               <= '0;
+      window_q             <= '0;
+      protect_q            <= 1'b0;
+      peak_threshold_q     <= '0;
+      avg_threshold_next_q <= '0;
+      avg_threshold_q      <= '0;
+    end else begin
+      if (din.marker) begin
+        out_cfg_q <= chain_cfg.out;
+        enable_q  <= chain_cfg.enable;
+      end
+      if (marker_q[StepStage-1]) step_q <= out_cfg_q.ramp_step;
+      if (marker_q[WindowStage-1]) begin
+        window_q  <= out_cfg_q.avg_window_log2;
+        protect_q <= out_cfg_q.protect_enable;
+      end
+      if (marker_q[PeakStage-1]) begin
+        peak_threshold_q     <= out_cfg_q.peak_threshold;
+        avg_threshold_next_q <= out_cfg_q.avg_threshold;
+      end
+      if (marker_q[AvgStage-1]) avg_threshold_q <= avg_threshold_next_q;
     end
   end
 
@@ -95,10 +170,10 @@ module mtp_out
   end
 
   // Saturation
-  product_t  scaled   [Rails];
-  rail_t     limited  [Rails];
-  logic      rail_sat [Rails];
-  dac_word_t scaled_q;
+  product_t scaled   [Rails];
+  rail_t    limited  [Rails];
+  logic     rail_sat [Rails];
+  scaled_t  scaled_q;
 
   always_comb begin
     for (int unsigned r = 0; r < Rails; r++) begin
@@ -134,6 +209,143 @@ module mtp_out
     end
   end
 
+  // Power detectors
+  logic peak_event;
+  logic avg_event;
+
+  mtp_out_power #(
+      .PortOffset(LatOut - ScaleStages)
+  ) u_power (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pair          (scaled_q.pair),
+      .window        (window_q),
+      .protect       (protect_q),
+      .peak_threshold(peak_threshold_q),
+      .avg_threshold (avg_threshold_q),
+      .peak_event    (peak_event),
+      .avg_event     (avg_event)
+  );
+
+  // Fault latch
+  // Each cause is sticky until a clear, and a clear in a clock with the cause
+  // still present leaves it set.
+  logic   pin_sync;
+  cause_t cause;
+  cause_t cause_q;
+  cause_t cause_next;
+  logic   fault_next;
+  logic   fault_q;
+  logic   fault_set_q;
+
+  mtp_sync2 #(
+      .Width(1)
+  ) u_fault_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (pa_fault),
+      .q    (pin_sync)
+  );
+
+  assign cause      = '{avg: avg_event, peak: peak_event, pin: pin_sync};
+  assign cause_next = cause | (pa_clear ? '0 : cause_q);
+  assign fault_next = |cause_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cause_q     <= '0;
+      fault_q     <= 1'b0;
+      fault_set_q <= 1'b0;
+    end else begin
+      cause_q     <= cause_next;
+      fault_q     <= fault_next;
+      fault_set_q <= (|cause) && (!fault_q || pa_clear);
+    end
+  end
+
+  assign pa_status    = {cause_q.avg, cause_q.peak, cause_q.pin, fault_q};
+  assign pa_fault_set = fault_set_q;
+
+  // Ramp gain of the pair entering the y1 register
+  logic  [RampW:0] ramp_sum;
+  ramp_t           ramp_next;
+  ramp_t           ramp_q;
+
+  assign ramp_sum = {1'b0, ramp_q} + step_q;
+
+  always_comb begin
+    if (!rounded_valid_q) begin
+      ramp_next = '0;
+    end else if (fault_next) begin
+      ramp_next = (ramp_q > RampFall) ? ramp_q - RampFall : '0;
+    end else if ((step_q == '0) || (ramp_sum >= (RampW + 1)'(RampUnity)) || (step_q[GainW-1:RampW] != '0)) begin
+      ramp_next = RampUnity;
+    end else begin
+      ramp_next = ramp_t'(ramp_sum);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramp_q <= '0;
+    end else begin
+      ramp_q <= ramp_next;
+    end
+  end
+
+  // Ramp product
+  product_t       ramp_product_q [Rails];
+  logic           ramp_valid_q;
+  logic     [1:0] ramp_sat_q;
+  ramp_t          ramp_applied_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned r = 0; r < Rails; r++) begin
+      ramp_product_q[r] <=
+          product_t'($signed(scaled_q.pair[r*SampleW+:SampleW]) * $signed({1'b0, ramp_q}));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramp_valid_q   <= 1'b0;
+      ramp_sat_q     <= '0;
+      ramp_applied_q <= '0;
+    end else begin
+      ramp_valid_q   <= scaled_q.valid;
+      ramp_sat_q     <= scaled_q.sat;
+      ramp_applied_q <= ramp_q;
+    end
+  end
+
+  // Ramp rounding
+  // |y1 * R| is at most 2^29, so the rounded result always fits 16 bits.
+  product_t  ramp_rounded[Rails];
+  dac_word_t ramped_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < Rails; r++) begin
+      ramp_rounded[r] = ramp_product_q[r] + RoundHalf;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramped_q <= '0;
+    end else begin
+      ramped_q.valid <= ramp_valid_q;
+      ramped_q.pa_en <= ramp_valid_q && (ramp_applied_q != '0);
+      ramped_q.ramp  <= ramp_applied_q;
+      ramped_q.sat   <= ramp_sat_q;
+      ramped_q.pair  <= '0;
+      if (ramp_valid_q) begin
+        for (int unsigned r = 0; r < Rails; r++) begin
+          ramped_q.pair[r*SampleW+:SampleW] <= ramp_rounded[r][GainFracBits+:SampleW];
+        end
+      end
+    end
+  end
+
   // Alignment to the output latency
   dac_word_t dac_word;
 
@@ -144,13 +356,15 @@ module mtp_out
   ) u_tail (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (scaled_q),
+      .d    (ramped_q),
       .q    (dac_word)
   );
 
   assign dac_data      = dac_word.pair;
   assign dac_valid     = dac_word.valid;
   assign out_sat_event = dac_word.sat;
+  assign pa_en         = dac_word.pa_en;
+  assign pa_ramp       = GainW'(dac_word.ramp);
 
 `ifndef SYNTHESIS
   a_marker_enables :
@@ -173,6 +387,36 @@ module mtp_out
   // The commit protocol keeps at most one marker in the whole transmit path
   a_single_marker :
   assert property (@(posedge clk) disable iff (!rst_n) din.marker |=> !din.marker [* (LatOut - 1)]);
+
+  // The output is zero within the bound after a fault, unless software clears it first
+  a_pin_fault_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pin_sync ##1 !pa_clear [* (FaultBound - SyncDepth)] |-> dac_data == '0);
+
+  a_peak_fault_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peak_event ##1 !pa_clear [* (FaultBound - PeakEventStage)] |-> dac_data == '0);
+
+  a_avg_fault_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      avg_event ##1 !pa_clear [* (FaultBound - AvgEventStage)] |-> dac_data == '0);
+
+  a_latched_stays_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_q && (ramp_q == '0) && !pa_clear |=> ramp_q == '0);
+
+  a_pa_en_low_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) (pa_ramp == '0) |-> !pa_en);
+
+  a_pa_en_follows_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pa_en |-> dac_valid);
+
+  a_ramp_at_most_unity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ramp_q <= RampUnity) && (pa_ramp <= GainW'(RampUnity)));
+
+  a_fault_is_any_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_q == (|cause_q));
 `endif
 
 endmodule

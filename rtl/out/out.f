@@ -1,1 +1,2 @@
+out/mtp_out_power.sv
 out/mtp_out.sv

@@ -26,6 +26,13 @@ module mtp_chain
     output logic [63:0] dac_data,
     output logic        dac_valid,
 
+    input  logic             pa_fault,
+    input  logic             pa_clear,
+    output logic             pa_en,
+    output logic [GainW-1:0] pa_ramp,
+    output logic [      3:0] pa_status,
+    output logic             pa_fault_set,
+
     output logic [CarriersPerChain-1:0] underflow_event,
     output logic                        sum_sat_event,
     output logic [       CfrStages-1:0] cfr_miss_event,
@@ -91,7 +98,13 @@ module mtp_chain
       .chain_cfg    (chain_cfg),
       .dac_data     (dac_data),
       .dac_valid    (dac_valid),
-      .out_sat_event(out_sat_event)
+      .out_sat_event(out_sat_event),
+      .pa_fault     (pa_fault),
+      .pa_clear     (pa_clear),
+      .pa_en        (pa_en),
+      .pa_ramp      (pa_ramp),
+      .pa_status    (pa_status),
+      .pa_fault_set (pa_fault_set)
   );
 
 endmodule

@@ -95,20 +95,25 @@ module mtp_dfe
     logic [1:0]                  out_sat;
   } chain_events_t;
 
-  chain_events_t [NumChains-1:0] chain_events;
+  chain_events_t [NumChains-1:0]      chain_events;
+
+  // PA protection
+  logic          [MaxChains-1:0][3:0] pa_status;
+  logic          [MaxChains-1:0]      pa_fault_set;
+  logic          [MaxChains-1:0]      pa_clear;
 
   // Pulse rows toward the chains
-  logic          [NumChains-1:0] pulse_wr_valid;
-  logic          [NumChains-1:0] pulse_wr_ready;
-  mtp_pulse_wr_t                 pulse_wr;
+  logic          [NumChains-1:0]      pulse_wr_valid;
+  logic          [NumChains-1:0]      pulse_wr_ready;
+  mtp_pulse_wr_t                      pulse_wr;
 
   // LUT writes toward the chains
-  logic          [NumChains-1:0] lut_wr_valid;
-  logic          [NumChains-1:0] lut_wr_ready;
-  mtp_lut_wr_t                   lut_wr;
+  logic          [NumChains-1:0]      lut_wr_valid;
+  logic          [NumChains-1:0]      lut_wr_ready;
+  mtp_lut_wr_t                        lut_wr;
 
   // Reset release
-  logic                          rst_sync_n;
+  logic                               rst_sync_n;
 
   mtp_rst_sync u_rst_sync (
       .clk      (clk),
@@ -128,26 +133,29 @@ module mtp_dfe
   mtp_cfg #(
       .NumChains(NumChains)
   ) u_cfg (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .paddr     (paddr),
-      .psel      (psel),
-      .penable   (penable),
-      .pwrite    (pwrite),
-      .pwdata    (pwdata),
-      .pstrb     (pstrb),
-      .pprot     (pprot),
-      .pready    (pready),
-      .prdata    (prdata),
-      .pslverr   (pslverr),
-      .cfg       (cfg),
-      .strobe    (strobe),
-      .marker    (marker),
-      .events    (events),
-      .cmd       (cmd),
-      .cmd_status(cmd_status),
-      .bank_use  (bank_use),
-      .irq       (irq)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .paddr       (paddr),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .pready      (pready),
+      .prdata      (prdata),
+      .pslverr     (pslverr),
+      .cfg         (cfg),
+      .strobe      (strobe),
+      .marker      (marker),
+      .events      (events),
+      .cmd         (cmd),
+      .cmd_status  (cmd_status),
+      .bank_use    (bank_use),
+      .pa_status   (pa_status),
+      .pa_fault_set(pa_fault_set),
+      .pa_clear    (pa_clear),
+      .irq         (irq)
   );
 
   // Transmit chains
@@ -185,6 +193,12 @@ module mtp_dfe
         .ref_pair       (ref_pairs[c]),
         .dac_data       (dac_data[c]),
         .dac_valid      (dac_valid[c]),
+        .pa_fault       (pa_fault[c]),
+        .pa_clear       (pa_clear[c]),
+        .pa_en          (pa_en[c]),
+        .pa_ramp        (pa_ramp[c]),
+        .pa_status      (pa_status[c]),
+        .pa_fault_set   (pa_fault_set[c]),
         .underflow_event(chain_events[c].underflow),
         .sum_sat_event  (chain_events[c].sum_sat),
         .cfr_miss_event (chain_events[c].cfr_miss),
@@ -375,14 +389,16 @@ module mtp_dfe
       .lut_wr           (lut_wr)
   );
 
+  // Chains absent from this build
+  for (genvar c = NumChains; c < MaxChains; c++) begin : g_absent
+    assign pa_status[c]    = '0;
+    assign pa_fault_set[c] = 1'b0;
+  end
+
   // Inputs of units that have not landed
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{adapt_req_ready, adapt_rsp_valid, adapt_rsp, pa_fault, cfg, bank_use};
+  assign unused_inputs = ^{adapt_req_ready, adapt_rsp_valid, adapt_rsp, cfg, bank_use, pa_clear};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Idle values of outputs whose units have not landed
-  assign pa_en = '0;
-  assign pa_ramp = '0;
 
 endmodule

@@ -40,6 +40,10 @@ EVENT_REGS = [
 
 # Interrupt sources, bit order of IRQ_RAW above the underflow bits
 IRQ_SOURCES = ["cap_done", "cap_fail", "exp_done", "exp_error", "imp_done", "imp_error"]
+# PA fault interrupts, one bit per chain from this bit on
+IRQ_PA_FAULT = 8 + len(IRQ_SOURCES)
+# PA_STATUS fields in the order of the bits of a chain's pa_status
+PA_STATUS_FIELDS = ["FAULT", "PIN", "PEAK", "AVG"]
 
 
 def parse_header(path=HEADER):
@@ -129,6 +133,7 @@ class CfgModel:
         self.exp_refused = False
         self.counts = [[0] * EVENTS_PER_CHAIN for _ in range(MAX_CHAINS)]
         self.irq_raw = 0
+        self.pa_clear = 0
         self.cap = {
             "done": 0,
             "fail": 0,
@@ -334,6 +339,7 @@ class CfgModel:
             "cfg": self.cfg_value(),
             "cmd": self.cmd_value(),
             "bank_use": self.bank_use_value(),
+            "pa_clear": self.pa_clear,
         }
 
     # APB view
@@ -369,6 +375,14 @@ class CfgModel:
             return self.irq_raw, False
         if name == "IRQ_STATUS":
             return self.irq_raw & self.irq_enable(), False
+        if name == "PA_STATUS":
+            value = 0
+            for chain in range(self.num_chains):
+                nibble = (status["pa_status"] >> (4 * chain)) & 0xF
+                for bit, field in enumerate(PA_STATUS_FIELDS):
+                    if nibble >> bit & 1:
+                        value |= 1 << (self.regs["PA_STATUS"]["fields"][field]["shift"] + chain)
+            return value, False
         if name == "CAP_STATUS":
             c = self.cap
             value = status["cap_busy"] | (c["done"] << 4) | (c["fail"] << 5) | (c["discard"] << 6)
@@ -453,6 +467,7 @@ class CfgModel:
         pulse_valid = [list(v) for v in self.pulse_valid]
         lut_valid = [list(v) for v in self.lut_valid]
         accepted_import = False
+        pa_clear = 0
 
         if apb is not None and apb[0] and not self.write_error(*apb[1:]):
             _, addr, data, strb = apb
@@ -500,6 +515,8 @@ class CfgModel:
                         pulse_valid[ichain][bank] = False
                     if target == TARGET_LUT:
                         lut_valid[ichain][bank] = False
+                elif name == "PA_CLEAR":
+                    pa_clear = data & ((1 << self.num_chains) - 1)
                 elif name.startswith("EVT_"):
                     counter_clear = (chain, [r[0] for r in EVENT_REGS].index(name))
         elif apb is not None and apb[0]:
@@ -541,6 +558,9 @@ class CfgModel:
         for bit, name in enumerate(IRQ_SOURCES):
             if status[name]:
                 raw_set |= 1 << (8 + bit)
+        for chain in range(self.num_chains):
+            if status["pa_fault_set"] >> chain & 1:
+                raw_set |= 1 << (IRQ_PA_FAULT + chain)
         irq_raw = (self.irq_raw & ~irq_clear) | raw_set
 
         # Capture outcome
@@ -600,4 +620,5 @@ class CfgModel:
         self.pulse_valid, self.lut_valid = pulse_valid, lut_valid
         self.counts = counts
         self.irq_raw = irq_raw
+        self.pa_clear = pa_clear
         self.cap = cap

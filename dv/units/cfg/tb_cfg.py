@@ -107,6 +107,9 @@ class Bench:
         self.levels = {name: 0 for name, _ in STATUS_FIELDS}
         # The capture memory frees every slot in reset
         self.levels["slot_free"] = 0xF
+        # Output stage inputs, driven apart from cmd_status
+        self.levels["pa_status"] = 0
+        self.levels["pa_fault_set"] = 0
         self.pulses = {}
         self.queue = deque()
         self.current = None
@@ -128,6 +131,8 @@ class Bench:
         dut.pprot.value = 0
         dut.events.value = 0
         dut.cmd_status.value = 0
+        dut.pa_status.value = 0
+        dut.pa_fault_set.value = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
         await self.reset(3)
 
@@ -188,6 +193,8 @@ class Bench:
         self.pulses = {}
         dut.events.value = pack_events(self.events)
         dut.cmd_status.value = pack_status(status)
+        dut.pa_status.value = status["pa_status"]
+        dut.pa_fault_set.value = status["pa_fault_set"]
 
         await ReadOnly()
         if self.rst == 0:
@@ -200,6 +207,7 @@ class Bench:
         self.check("cfg", expected["cfg"])
         self.check("cmd", expected["cmd"])
         self.check("bank_use", expected["bank_use"])
+        self.check("pa_clear", expected["pa_clear"])
         if expected["marker"]:
             self.markers.append((self.model.cycle, int(dut.cfg.value)))
 
@@ -344,7 +352,7 @@ async def access_types(dut):
             raise AssertionError(f"{name}: no check for access types {kinds}")
 
 
-UNMAPPED = [0x0002, 0x0024, 0x0028, 0x00FC, 0x0140, 0x0200, 0x0428, 0x0800, 0x1004, 0x1090]
+UNMAPPED = [0x0002, 0x002C, 0x0030, 0x00FC, 0x0140, 0x0200, 0x0428, 0x0800, 0x1004, 0x1090]
 UNMAPPED += [0x10FC, 0x1400, 0x201C, 0x2054, 0x2098, 0x3000, 0xFFFC, 0x1011]
 
 
@@ -632,6 +640,53 @@ async def counters_and_interrupts(dut):
     value = await bench.field("EVT_DPD_SAT", "COUNT", chain)
     assert value == 3 * 2, f"cleared counter reads {value}"
     assert await bench.field("IRQ_RAW", "UNDERFLOW") == 1 << (2 * chain + 1)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def pa_registers(dut):
+    """PA_STATUS shows each chain's latch and causes, PA_CLEAR pulses per chain, PA_FAULT interrupts latch."""
+    bench = Bench(dut)
+    rng = random.Random(9)
+    await bench.start()
+    mapped = (1 << bench.num_chains) - 1
+
+    # Status view, checked against the model on every read
+    for _ in range(20):
+        bench.levels["pa_status"] = rng.getrandbits(16)
+        assert (await bench.read("PA_STATUS"))[1] == 0
+    # Chain 0 latched by the pin and the average detector
+    bench.levels["pa_status"] = 0b1011
+    assert await bench.read("PA_STATUS") == (0x1011, 0)
+    bench.levels["pa_status"] = 0
+
+    # Clear pulses last one cycle and only reach mapped chains
+    for data in [0x1, 0xF, 0xA, 0x5]:
+        assert await bench.write("PA_CLEAR", data) == 0
+        await bench.tick()
+        assert int(dut.pa_clear.value) == data & mapped
+        await bench.tick()
+        assert int(dut.pa_clear.value) == 0
+    assert await bench.write("PA_CLEAR", 0xF, strb=0xE) == 0
+    for _ in range(3):
+        await bench.tick()
+        assert int(dut.pa_clear.value) == 0
+
+    # A latch pulse sets its chain's PA_FAULT bit whatever the enable, and irq follows the enable
+    chain = bench.num_chains - 1
+    assert await bench.write("IRQ_ENABLE", 1 << (14 + chain)) == 0
+    bench.pulse(pa_fault_set=0xF)
+    await bench.cycles(2)
+    assert await bench.field("IRQ_RAW", "PA_FAULT") == mapped
+    assert int(dut.irq.value) == 1
+    assert await bench.write("IRQ_STATUS", 1 << (14 + chain)) == 0
+    await bench.cycles(1)
+    assert int(dut.irq.value) == 0
+    assert await bench.field("IRQ_RAW", "PA_FAULT") == mapped & ~(1 << chain)
+    # A pulse in the cycle of the clear keeps the bit set
+    assert await bench.write("IRQ_STATUS", 0xFFFFFFFF, with_status={"pa_fault_set": 1 << chain}) == 0
+    await bench.cycles(1)
+    assert await bench.field("IRQ_RAW", "PA_FAULT") == 1 << chain
+    assert int(dut.irq.value) == 1
 
 
 # Reset

@@ -3,7 +3,7 @@
 import simrun
 
 SOURCES = (
-    [simrun.RTL / "pkg" / "mtp_pkg.sv", simrun.RTL / "common" / "mtp_delay.sv"]
+    [simrun.RTL / "pkg" / "mtp_pkg.sv", simrun.RTL / "common" / "mtp_delay.sv", simrun.RTL / "common" / "mtp_sync2.sv"]
     + simrun.read_filelist("out/out.f")
 )
 

@@ -2,27 +2,27 @@
 
 Metope-DFE is a four-chain transmit digital front end for 5G NR radio units, written in
 SystemVerilog for one 368.64 MHz clock. Each chain takes two carriers at 122.88 Msps,
-upconverts and sums them, passes them through the crest-reduction delay path, interpolates to
+upconverts and sums them, cancels their peaks in three stages and a clipper, interpolates to
 737.28 Msps, predistorts with a double-buffered LUT actuator and drives its DAC port with two
 samples per clock. One observation path captures the reference and feedback of one chain at a
 time into a shared capture memory, which software exports over AXI4.
 
 ```
- carrier AXIS x2 --> DUC --> CFR delay path --> HB x2 --> DPD --> OUT --> DAC port
- (per chain)          ^          ^                |        ^ LUT    |
-                      |          |                |ref     |        |
- APB --> CFG ---------+----------+----------------+--------+--------+
-          | commands, irq                         v        | LUT import
+ carrier AXIS x2 --> DUC --> CFR (3 stages + clipper) --> HB x2 --> DPD --> OUT --> DAC port
+ (per chain)          ^          ^ pulse banks              |        ^ LUT    |  PA enable, ramp
+                      |          |                          |ref     |        |  PA fault
+ APB --> CFG ---------+----------+--------------------------+--------+--------+
+          | commands, irq                                   v        | tables
  feedback --> OBS (switch, DC, screen) --> writers --> CAPTURE MEMORY + ARBITER
-                                                              |
-                                              AXI4 manager (export, import)
+                                                                |
+                                                AXI4 manager (export, import)
 ```
 
 ## Status
 
-This release builds the transmit path, the register file and capture with export and LUT
-import. The peak-cancellation engine, the pulse store, the PA protection, time alignment,
-the adaptation engine and the coefficient manager are not built yet. `doc/known_issues.rst`
+This release builds the transmit path with crest reduction and PA protection, the register
+file, and capture with export and table import. Time alignment, the adaptation engine and
+the coefficient manager are not built yet. `doc/known_issues.rst`
 lists what is missing and every test that fails.
 
 Working now:
@@ -32,15 +32,19 @@ Working now:
   refused accesses, event counters and interrupts.
 - Two carriers per chain: polyphase interpolation by three with four bandwidth classes, 32-bit
   NCO, mixer, gain and sum, with underflow insertion and counting.
-- CFR main path with the full fixed depth of three stages and the clipper (no cancellation).
+- CFR with three peak-cancellation stages of eight pulse generators each, double-buffered
+  pulse banks imported over AXI, and a hard clipper, all at a fixed depth.
 - Half-band interpolation by two and the eight-branch LUT predistorter with linear
   interpolation, double-buffered banks and bypass.
 - Output gain with saturation, DAC valid and a fixed latency of 688 clocks in every mode.
+- PA protection: peak and average power detectors, a gain ramp, and a ramp to zero within
+  32 clocks of a PA fault or over-power event, with a latched fault and interrupt.
 - Observation select with settle time, DC removal, capture writers, screening and
   drop/saturation marks.
 - Capture memory of 2,048 words of 256 bits with slots, and an arbiter with a deadline stage,
   a windowed bandwidth regulator and a weighted round robin.
-- AXI4 manager: capture export in INCR bursts that never cross 4 KB, and LUT import.
+- AXI4 manager: capture export in INCR bursts that never cross 4 KB, and LUT and pulse
+  table import.
 
 ## Layout
 
@@ -79,7 +83,11 @@ Every figure below was measured by `make test` on the current RTL, in the test n
 | DUC passband ripple, worst class | <= 0.1 dB | 0.041 dB (class 3) | `dv/units/duc`, `filter_response` |
 | NCO spurs | <= -80 dBc | -98.0 dBc | `dv/units/duc`, `nco_spurs` |
 | image rejection at the DAC port | >= 60 dB | 71.7 dB | `dv/tests/test_top_transmit.py`, `image_rejection_and_nco_spurs` |
-| carrier-to-DAC latency | fixed in every mode | 688 clocks in every mode tested | `dv/tests/test_top_transmit.py`, `latency_*` |
+| carrier-to-DAC latency | fixed in every mode | 688 clocks in every mode tested, CFR stages included | `dv/tests/test_top_transmit.py`, `latency_*` |
+| CFR PAR at 0.01% CCDF, two NR carriers | <= 7.0 dB | 6.87 dB | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
+| EVM per carrier after CFR | <= 3% | 1.53 to 2.45% | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
+| DAC output at zero after a PA fault at the pin | within 32 clocks | 22 clocks | `dv/tests/test_top_pa.py`, `pin_fault_mid_traffic` |
+| DAC output at zero after a peak or average over-power | within 32 clocks | 27 and 31 clocks | `dv/tests/test_top_pa.py` |
 | capture samples lost at full load | none | none | `dv/tests/test_top_capture.py`, `full_load_window_*` |
 | export share per window at full load | within 2% of the window | exactly the budget in 20 windows of 256 and 5 of 4,096 | `dv/tests/test_top_capture.py`, `full_load_window_*` |
 
@@ -88,7 +96,5 @@ OpenSTA against 2.713 ns. Every unit meets it, the DUC with the least slack (968
 coefficient multiply). These figures are before layout, with no wire load and an ideal
 clock, and paths between units are not timed.
 
-The CFR, predistortion and robustness targets cannot be measured until the peak engine and
-the adaptation are built. The latency with CFR stages switched on is not measured yet,
-because such a commit needs an imported pulse bank. Layout has not been run, see
-`doc/known_issues.rst`.
+The predistortion and robustness targets cannot be measured until the adaptation is built.
+Layout has not been run, see `doc/known_issues.rst`.
