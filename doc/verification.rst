@@ -603,7 +603,8 @@ is applied to the nearest line with the same text.
 The 30 mutants are shared out per unit: common 2, cfg 3, duc 3, cfr 3, dpd 3, out 2, obs 2,
 align 2, cap 3, adapt 3, coef 2 and dma 2. A unit's share joins the table when its own tests
 first pass, so align, adapt and coef have no rows yet. Row M16 left the table because a later
-change deleted its line, and M24 was drawn in its place.
+change deleted its line, and M24 was drawn in its place. Rows M06 and M07 left it when the
+output stage was rewritten for PA protection, and M25 and M26 were drawn in their place.
 
 A mutant that survives gets a new test, or an equivalence proof with eqy whose configuration
 is in ``dv/mutants_equiv``, with the proof noted in the row:
