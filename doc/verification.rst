@@ -614,13 +614,16 @@ is in ``dv/mutants_equiv``, with the proof noted in the row:
 * M17 changes ``>`` to ``>=`` in a saturation whose limit is the value it returns, and eqy
   proves it equivalent.
 
-One survivor is waived, of the two the rules allow:
+Two survivors are waived, the most the rules allow:
 
 * M12 sets the reset value of the DUC's three-clock strobe delay to ones. The delay refills
   with the real strobe within three clocks of reset, while every carrier is still inactive
   and the NCO word is still zero until the first commit, so no output can differ. eqy pairs
   the register in both designs and reports its next-state functions as different, so it
   cannot prove this, and a partitioned run did not finish in 15 minutes.
+* M26 sets the reset value of the average detector's enable stage to one. That value lasts
+  one clock, in which the block mean it gates is still zero and cannot exceed any threshold,
+  so no output can differ. eqy cannot show this for the same reason as for M12.
 
 PA protection tests
 -------------------
