@@ -37,8 +37,9 @@ event               counted per
 ``out_sat``         DAC sample where either rail of the output gain clamps
 ==================  ============================================================
 
-The CFR of the current release passes samples through, and the model does the same. Its
-settings are carried in the configuration so that the tests can program them.
+The transmit model's ``run_chain`` leaves the CFR out, which is exact for the tests that keep
+every stage and the clipper off. Tests with the CFR on use ``cfr.run_chain_cfr``, which runs
+the CFR model of the section CFR tests in the same place in the chain.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -157,10 +158,9 @@ test                                 check
 ===================================  ==========================================================
 
 The LUT tests load their banks through the AXI manager import, with the table layout of AXI4
-manager, section Table layout. ``latency_cfr_stage_counts`` needs a valid pulse bank for one to
-three stages. The current release imports LUT tables only, so its commits with stages are
-refused (REASON 2) and the test fails after its clipper segment, with the refusal in its
-message.
+manager, section Table layout. ``latency_cfr_stage_counts`` imports a pulse bank first,
+because a commit with one to three stages needs a valid one. Its thresholds are never
+reached, so the pulse contents do not show in the output.
 
 Harness
 -------

@@ -21,7 +21,7 @@ class CarrierConfig:
 
 @dataclass(frozen=True)
 class CfrConfig:
-    # Held in the configuration; the current release passes the CFR through.
+    # Stage count, thresholds, windows, clipper and pulse bank; the CFR itself is in cfr.py
     stages: int = 0
     thresholds: tuple = (0, 0, 0)
     win_half: tuple = (0, 0, 0)
