@@ -48,6 +48,13 @@ Every unit meets 2.713 ns there, but the figures have no wire load and an ideal 
 between units are not timed, and neither hold timing nor the fast corner was checked. The
 layout flow (``make pnr``) and the full-size synthesis (``make synth``) are not written yet.
 
+Continuous integration time
+---------------------------
+
+``.ci/run`` aims at ten minutes. On a machine with 8 cores it took about 13 minutes from a
+clean clone, of which the tests took 7 and the mutants about 5. A machine with 2 cores
+takes longer.
+
 Tests that fail
 ---------------
 

@@ -26,6 +26,9 @@ def test_cfr_stage():
 # Known issue: seven back-to-back pulses on one generator that all fetch their own row 0
 # outrun its read slot. They need a bank switch between every two pulses, which commits
 # that are at least one CFR depth apart never give.
-@pytest.mark.xfail(strict=True, reason="row fetch falls behind after seven back-to-back own-row-0 pulses")
+@pytest.mark.xfail(
+    strict=True,
+    reason="known issue: the row fetch falls behind after seven back-to-back pulses that each fetch their own first row",
+)
 def test_cfr_stage_miss_chain_7():
     simrun.run("tb_cfr_stage_top", "tb_cfr_stage_chain", sources(), "cfr_stage")
