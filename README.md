@@ -54,7 +54,7 @@ Working now:
 | `dv/` | cocotb testbenches, the Python reference model (`dv/model`), the harness (`dv/harness`) and the mutant table |
 | `doc/` | specification in reStructuredText, starting at `doc/index.rst` |
 | `sw/` | register description and the generated C header `sw/include/mtp_dfe_regs.h` |
-| `syn/` | elaboration checks |
+| `syn/` | elaboration checks and the per-unit timing script |
 | `scripts/` | table and register generators, mutant runner |
 
 ## Build and test
