@@ -92,8 +92,8 @@ Every figure below was measured by `make test` on the current RTL, in the test n
 | export share per window at full load | within 2% of the window | exactly the budget in 20 windows of 256 and 5 of 4,096 | `dv/tests/test_top_capture.py`, `full_load_window_*` |
 
 `make timing` synthesizes each unit on its own at the ASAP7 slow corner and times it with
-OpenSTA against 2.713 ns. Every unit meets it, the DUC with the least slack (968 ps, one
-coefficient multiply). These figures are before layout, with no wire load and an ideal
+OpenSTA against 2.713 ns. Every unit meets it, the CFR with the least slack (835 ps, one
+pulse-tap multiply in a generator) and then the DUC (968 ps, one coefficient multiply). These figures are before layout, with no wire load and an ideal
 clock, and paths between units are not timed.
 
 The predistortion and robustness targets cannot be measured until the adaptation is built.
