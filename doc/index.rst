@@ -15,6 +15,8 @@ Metope-DFE
    spec/observation
    spec/dma
    spec/adaptation
+   spec/align
+   spec/engine
    verification
    test_plan
    design_review

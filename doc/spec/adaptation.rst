@@ -1,68 +1,231 @@
-Adaptation rules
-================
+Adaptation
+==========
 
-The adaptation engine, the time alignment and the coefficient manager are not built in the
-current release. This page fixes the rules they must follow where the plan left a case open,
-so that the model and the tests can be written ahead of them. Each rule names the review
-case it settles (see :doc:`../design_review`).
+Each chain adapts its predistorter through the shared observation path. A job captures the
+chain, aligns the feedback, measures the NMSE, judges the update that is under trial, builds
+the Gram matrix, solves and writes a damped update into the inactive LUT bank, which then runs
+under trial until the next job of the chain judges it. The scheduler in the configuration unit
+picks the chains, the alignment unit and the adaptation engine do the arithmetic (see
+:doc:`align` and :doc:`engine`), and the coefficient manager (``mtp_coef``) runs each job step by
+step and owns every chain's coefficients, LUT bank select, baseline and reject count.
 
-A job captures a chain, aligns the feedback, measures NMSE, builds the Gram matrix, solves
-and writes a damped update into the inactive LUT bank, which then runs under trial until the
-next job judges it. The rules below add to that sequence.
+Adaptation uses direct learning. The reference u is the predistorter input, the feedback y the
+PA output, and the step is the regularized least-squares fit of the basis of u to the error
+``u - y/G``.
 
-Alignment at both ends (R2-1)
------------------------------
+Job steps
+---------
 
-The coarse delay is estimated twice, on the first and on the last 1,024 reference samples of
-the capture, each against the feedback over the same lag range. If the two peak lags differ,
-or either confidence is below its threshold, the capture is a reject. A delay step inside a
-capture therefore never reaches the NMSE or the Gram.
+1. **Capture.** The scheduler starts a capture of the chain. A capture that fails screening
+   or finds no slot ends the job with ``CauseCapture``. A discarded capture (a commit marker
+   crossed it) is retried and is not a reject.
+2. **Alignment.** A result with a cause ends the job with that cause.
+3. **NMSE and judging.** The engine computes the corrected NMSE x and its standard error. The
+   coefficient manager then judges as described below, and the job either ends or goes on.
+4. **Gram and solve.** A failed pivot test ends the job with ``CausePivot``.
+5. **Update.** The manager computes ``c + mu * delta`` from the coefficients that were active
+   during the capture, converts them to LUT entries, writes them into the inactive bank and
+   swaps the banks. The new bank is under trial.
 
-A chain has an accepted baseline once a trial has been accepted, or once two consecutive
-captures with no update between them agree in corrected NMSE within 1 dB. Until then a job
-measures NMSE and stops without a solve, and this is not a reject.
+Every job ends exactly once, with one of the ends of ``mtp_job_end_e``, and its slot is then
+released. The scheduler never starts a job for a chain whose orders sum to 0 or more than 24. The job controller is in the coefficient manager, and it runs
+one job at a time.
 
-Judging a trial at low feedback SNR (R2-2)
-------------------------------------------
+Judging
+-------
 
-The corrected NMSE of a capture has a standard error that we estimate in the engine as
-``sigma = 2 * (P_noise / mean|y|^2) / sqrt(N)``, where N is the number of samples that took
-part. A trial is judged on the mean of its corrected NMSE over one or more captures and
-compared with the baseline, which is averaged the same way.
+Each chain has a *baseline* (a mean corrected NMSE with its variance and capture count) and may
+have a *trial*. For a set of k captures with corrected NMSE x_i and standard error sigma_i, the
+mean is ``S * inv(k)`` and the variance of the mean is ``V * inv(k)^2``, with ``S = sum x_i``,
+``V = sum sigma_i^2`` and ``inv(k)`` the float nearest 1/k. ``inv(k)^2`` is the constant
+``inv(k) * inv(k)`` rounded to single. All arithmetic is single precision on the shared units,
+each product and sum is rounded once, in the order written, and the variance terms are formed as
+``sigma * sigma``. A non-finite x or sigma makes the job a reject with ``CauseCapture`` and rolls
+back a trial on air, because the trial cannot be judged by this job.
 
-* If the trial mean is above the baseline times 10^0.1 by more than three combined standard
-  errors, the trial is rolled back and the job is a reject.
-* If it is below that limit by more than three combined standard errors, the trial is
-  accepted.
-* Otherwise the next capture of the chain is added to both means, up to eight captures. If
-  the result is still undecided, the trial is rolled back without a reject, and the chain
-  holds its last good coefficients with no further solve until a commit changes its
-  transmit settings or software requests a job.
+When step 3 of a job has measured x:
 
-A corrected NMSE below zero is treated as zero.
+* **No baseline and no earlier measurement.** x is kept as the chain's measurement, and the job
+  ends with ``EndMeasure``.
+* **No baseline, an earlier measurement x1.** If ``x <= 1.2589254 * x1`` and
+  ``x1 <= 1.2589254 * x``, the two form the baseline (k = 2) and the job goes on to step 4.
+  The baseline mean is then ``(x1 + x) * 0.5``, with ``V = sigma1^2 + sigma^2``. Otherwise x
+  replaces x1 and the job ends with ``EndMeasure``. A chain has no solve before it
+  has a baseline (review case R2-1).
+* **A baseline and no trial.** The job goes on to step 4.
+* **A baseline and a trial.** x is added to the trial's set. With T and B the trial and
+  baseline means and VT and VB their variances, ``lim = 1.2589254 * B``,
+  ``var = VT + 1.5848932 * VB`` and ``d = T - lim``:
 
-Cross-term basis (R2-3)
------------------------
+  - if d > 0 and ``d * d > 9 * var``, the trial is rolled back, and the job ends as a reject
+    with ``CauseRollback``;
+  - if d < 0 and ``d * d > 9 * var``, the trial is accepted: its coefficients and bank become
+    the last good ones, its set becomes the baseline, and the job goes on to step 4;
+  - otherwise the trial stays on air and the job ends with ``EndHold`` if the trial has fewer
+    than eight captures. With eight, the trial is rolled back without a reject, the job ends
+    with ``EndHold``, and the chain *holds*: the scheduler skips it until a commit changes its
+    transmit settings or software requests a job for it (review case R2-2). The manager clears
+    the hold when it accepts a job of the chain, which only a software request can start while
+    the chain holds.
 
-Memory branches (0 to 3) use basis functions ``u[n - d_b] |u[n - e_b]|^k`` for
-k = 0 .. K_b - 1. Cross-term branches (4 to 7) use k = 1 .. K_b, so their basis never
-contains the plain delayed sample ``u[n - d_b]`` that a memory tap with the same delay
-already holds. The coefficient layout, the coefficient import format and the conversion to
-LUT entries use the same numbering.
+The constants are 10^0.1 and 10^0.2 (1 dB on the mean and on its variance), and the test is
+evaluated as ``d * d > var * 9``. The baseline's own
+captures are those it was formed from, so an undecided trial adds captures to the trial's set
+only.
 
-Adaptation switched off (R2-4)
-------------------------------
+Rollback, rejects and freeze
+----------------------------
 
-A commit that clears a chain's adaptation enable aborts that chain's job, with no reject,
-and keeps the last good bank active. The bank number is copied into the committed and the
-shadow LUT select fields of the chain, so the configuration field never selects the
-rejected or half-written bank. A bank that an aborted job had begun to write is marked
-invalid.
+A *rollback* makes the last good bank active again, drops the trial coefficients and keeps the
+last good ones. It applies to a rejected trial, and also to a trial that cannot be judged
+(review case DR-1):
 
-Commit during a job (R2-6)
+* a job of the chain that ends before its step 3 for any reason;
+* a PA fault or over-power event latched on the chain;
+* a freeze of the chain;
+* a commit that changes the chain's carriers (enable, class, NCO word or gain), its output
+  gain or its CFR settings, which also clears the baseline and the measurement (DR-4).
+
+Only a job that is itself rejected counts as a reject. A job that ends with ``EndUpdate`` clears
+the chain's count of consecutive rejects, and the other ends leave it. At three consecutive
+rejects the chain is *frozen*: it takes no jobs, its last good bank is active, and its freeze
+interrupt bit is set. A write of ADAPT_UNFREEZE unfreezes it and clears its count.
+
+Aborts
+------
+
+A PA fault or over-power latched on the job's chain, a commit that changes its transmit
+settings (as above) and a commit that clears its adaptation enable all abort the chain's job.
+The running step ends within 1,200 clocks, no bank is written or swapped, and the job ends with
+``EndAbort``, which is not a reject. A job that reaches the manager for a chain that is frozen ends with
+``EndRefused``, and one for a chain whose adaptation is disabled or whose PA fault is latched
+ends with ``EndAbort``. Both release the slot, roll back a trial and are not rejects. An abort
+after the first LUT write of step 5 leaves the
+written bank invalid for import checks until it is written again (review cases R2-4, R2-6).
+
+LUT banks and coefficients
 --------------------------
 
-A commit that changes a chain's carriers, gains or CFR settings rolls back the chain's
-pending trial and clears its baseline (DR-4). It also aborts the chain's running job at any
-point before the bank swap, with no reject. The next job starts from the restored last good
-coefficients.
+While a chain's adaptation is enabled in the committed configuration, the manager drives its
+LUT bank select, and the ``lut_bank`` field of the chain's configuration is ignored. When a
+commit enables adaptation, the manager takes the committed ``lut_bank`` as the active and last
+good bank, the last good coefficients as the active ones, and starts with no baseline, no
+measurement and no trial. When a commit clears it, the manager keeps the last good bank active
+and writes its number into the chain's committed, pending and shadow ``lut_bank`` fields, so the
+configuration never selects a rejected or half-written bank (R2-4).
+
+The coefficient store holds, per chain, the last good set and the trial set of 24 complex
+singles. After reset each last good set is the identity: index 0 is 1.0 and the rest are 0.
+The index follows the chain's orders (see :doc:`engine`), so software changes the orders only
+while adaptation is disabled and then imports a matching set and LUT.
+
+The update of step 5 is ``c'[i] = c[i] + mu' * delta[i]`` for i < M, rail by rail with one
+multiply and one add, where ``mu' = mu / 128`` (exact) and c the set that was active during the
+capture. Indices from M to 23 are 0.
+
+The LUT entry m (0 .. 63) of branch b is the polynomial at r = m/64 by Horner's rule, rail by
+rail with one multiply and one add per step. For memory branch b with coefficients
+c_0 .. c_(K-1): ``acc = c_(K-1)`` and then ``acc = acc * r + c_k`` for k = K-2 down to 0. For
+cross branch b with c_1 .. c_K: the same from ``acc = c_K`` down to k = 1, and then
+``acc = acc * r``. A branch with K_b = 0 gets zero entries. The entry is
+``f2i16(acc * 16384)`` per rail, in the Q2.14 format of the predistorter. With the identity set
+every entry of branch 0 is 16384 and the predistorter is the identity.
+
+The manager writes all 8 x 64 entries of the inactive bank through the LUT write port, one
+entry per accepted write, and then swaps the bank select in one clock. The predistorter takes
+the new select two clocks after ``lut_bank_sel`` changes, on a pair boundary, so a write
+always lands at least two clocks before the first pair that reads its bank. A bank is written only
+while no pair in flight uses it, which the predistorter enforces with ``lut_wr_ready``.
+
+Scheduler
+---------
+
+Each chain has an interval timer in units of 16 clocks, loaded with the chain's ``interval``
+when its job ends and when its adaptation is enabled, and counting down to 0. A chain is *due*
+when its timer is 0 and it is eligible: chain and adaptation enabled, not frozen, not holding,
+no PA fault latched, and no job of it in flight or queued. A software job request (ADAPT_JOB)
+makes an enabled, unfrozen chain due at once and clears its hold.
+
+The scheduler serves due chains in round robin, starting after the chain it served last. It
+starts the capture of the next job when the observation path is idle, no software capture is
+starting, the queue of one captured job is empty, a slot is free, and the capture length in
+force equals the configured one. Because it starts no capture while a new length waits, every
+slot is eventually released and the new length takes effect. The capture of the next job may
+run while the engine works on another chain's job. The scheduler decides one clock ahead and
+starts nothing in the access cycle of a CAP_START write, so a software start and a scheduled one
+never meet. A capture that finds no slot is not a reject and is retried later.
+
+Ports of the coefficient manager
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - port
+     - dir
+     - type
+     - function
+   * - ``job_valid``, ``job_ready``, ``job``
+     - in/out
+     - ``mtp_job_t``
+     - a captured job from the scheduler (``cap_fail`` set for a failed capture)
+   * - ``job_end_valid``, ``job_end_chain``, ``job_end``, ``job_end_cause``
+     - out
+     - 1, ``ChainIdxW``, ``mtp_job_end_e``, ``mtp_cause_e``
+     - one-clock pulse at the end of each job
+   * - ``slot_release_valid``, ``slot_release_slot``
+     - out
+     - 1, ``CapSlotW``
+     - release of the job's slot, at most once per job
+   * - align, engine ports
+     - in/out
+     -
+     - the job, result, NMSE and solve handshakes of :doc:`align` and :doc:`engine`, and
+       ``abort`` to both
+   * - ``lut_wr_valid``, ``lut_wr_ready``, ``lut_wr``
+     - out/in
+     - ``mtp_lut_wr_t``
+     - LUT entry writes
+   * - ``lut_bank_own``, ``lut_bank_sel``
+     - out
+     - per chain
+     - the manager drives the chain's bank select
+   * - ``lut_bank_writeback``
+     - out
+     - per chain, pulse
+     - write ``lut_bank_sel`` into the committed and shadow fields
+   * - ``coef_wr_valid``, ``coef_wr_ready``, ``coef_wr``
+     - in/out
+     - ``mtp_coef_wr_t``
+     - coefficient import into the last good set
+   * - ``coef_rd_chain``, ``coef_rd_set``, ``coef_rd_index``, ``coef_rd_data``
+     - in/out
+     - ``mtp_cfp_t``
+     - register read of the store, data one clock after the address
+   * - ``adapt_enable``, ``mu``, ``basis``
+     - in
+     - per chain
+     - from the committed configuration
+   * - ``tx_change``, ``pa_fault``, ``unfreeze``
+     - in
+     - per chain
+     - commit that changes transmit settings (pulse), latched PA fault (level), unfreeze
+       (pulse)
+   * - ``status``
+     - out
+     - per chain
+     - state for the registers below
+
+Registers
+---------
+
+The adaptation registers are in :doc:`../registers`. Per chain: CH_ADAPT_CTRL (enable, mu),
+CH_ADAPT_INTERVAL, CH_ADAPT_ORDER, CH_ADAPT_STATUS (frozen, hold, baseline, trial, active and
+last good bank, consecutive rejects, last cause and end), CH_ADAPT_COUNT (jobs and updates),
+CH_ADAPT_REJECTS (rejects and aborts), CH_ADAPT_NMSE (last corrected NMSE) and
+CH_ADAPT_BASELINE (baseline mean). Global: ADAPT_JOB, ADAPT_UNFREEZE, ADAPT_STATUS (busy, job
+chain and step), ADAPT_CYCLES (clocks of the last job from its capture start), ALIGN_LAG,
+ALIGN_PHASE, ALIGN_CONF, ALIGN_GAIN_RE and ALIGN_GAIN_IM (of the last alignment result), and
+ADAPT_COEF_SEL with ADAPT_COEF_RE and ADAPT_COEF_IM to read the coefficient store. The interrupt
+sources JOB_DONE, JOB_REJECT and FREEZE (one bit per chain) are in IRQ_RAW.

@@ -202,7 +202,151 @@ package mtp_pkg;
     logic [CapSlotW-1:0]  slot;
     logic [CapLenW-1:0]   cap_len;
     logic                 software;
+    logic                 cap_fail;
   } mtp_job_t;
+
+  // Adaptation sizes
+  localparam int unsigned FpW = 32;
+  localparam int unsigned LagW = 10;
+  localparam int unsigned MaxLags = 512;
+  localparam int unsigned CorrLanes = 16;
+  localparam int unsigned AlignWindow = 1024;
+  localparam int unsigned PhaseW = 7;
+  localparam int unsigned ConfW = 16;
+  localparam int unsigned AccW = 48;
+  localparam int unsigned CoefIdxW = 5;
+  localparam int unsigned OrderW = 3;
+  localparam int unsigned TermCountW = 14;
+  localparam int unsigned GramLanes = 16;
+
+  // IEEE single and a complex pair of them
+  typedef logic [FpW-1:0] mtp_fp_t;
+
+  typedef struct packed {
+    mtp_fp_t im;
+    mtp_fp_t re;
+  } mtp_cfp_t;
+
+  // Why a job was rejected
+  typedef enum logic [2:0] {
+    CauseNone       = 3'd0,
+    CauseCapture    = 3'd1,
+    CauseConfidence = 3'd2,
+    CauseDelayStep  = 3'd3,
+    CausePivot      = 3'd4,
+    CauseRollback   = 3'd5
+  } mtp_cause_e;
+
+  // How a job ended
+  typedef enum logic [2:0] {
+    EndUpdate  = 3'd0,
+    EndReject  = 3'd1,
+    EndMeasure = 3'd2,
+    EndHold    = 3'd3,
+    EndAbort   = 3'd4,
+    EndRefused = 3'd5
+  } mtp_job_end_e;
+
+  // Alignment result, one per accepted job
+  typedef struct packed {
+    logic [ChainIdxW-1:0]      chain;
+    logic [CapSlotW-1:0]       slot;
+    logic                      aborted;
+    mtp_cause_e                cause;
+    logic [LagW-1:0]           lag;
+    logic [LagW-1:0]           lag_end;
+    logic signed [PhaseW-1:0]  phase;
+    logic [ConfW-1:0]          conf;
+    logic [ConfW-1:0]          conf_end;
+    logic signed [AccW-1:0]    syu_re;
+    logic signed [AccW-1:0]    syu_im;
+    logic [AccW-1:0]           suu;
+    logic [AccW-1:0]           syy;
+    logic [TermCountW-1:0]     count;
+  } mtp_align_result_t;
+
+  // Aligned sample stream from alignment to the basis generator
+  typedef struct packed {
+    logic    last;
+    logic    term;
+    mtp_iq_t u;
+    mtp_iq_t y;
+  } mtp_align_stream_t;
+
+  // Basis layout of one chain
+  typedef struct packed {
+    logic [DpdBranches-1:0][OrderW-1:0] order;
+    logic [DpdMemBranches-1:0][1:0]     cross_d;
+    logic [DpdMemBranches-1:0][1:0]     cross_e;
+  } mtp_basis_cfg_t;
+
+  // NMSE stage result
+  typedef struct packed {
+    logic     aborted;
+    mtp_fp_t  nmse;
+    mtp_fp_t  sigma;
+    mtp_cfp_t gain;
+  } mtp_nmse_result_t;
+
+  // Solve request and result
+  typedef struct packed {
+    logic [ChainIdxW-1:0] chain;
+    mtp_basis_cfg_t       basis;
+    mtp_cfp_t             gain;
+  } mtp_solve_req_t;
+
+  typedef struct packed {
+    logic       aborted;
+    mtp_cause_e cause;
+  } mtp_solve_result_t;
+
+  // One coefficient step, streamed in index order
+  typedef struct packed {
+    logic                 last;
+    logic [CoefIdxW-1:0]  index;
+    mtp_cfp_t             value;
+  } mtp_delta_t;
+
+  // Coefficient import write, one complex coefficient
+  typedef struct packed {
+    logic [ChainIdxW-1:0] chain;
+    logic [CoefIdxW-1:0]  index;
+    mtp_cfp_t             value;
+  } mtp_coef_wr_t;
+
+  // Job steps, as ADAPT_STATUS shows them
+  typedef enum logic [2:0] {
+    StepIdle    = 3'd0,
+    StepAlign   = 3'd1,
+    StepNmse    = 3'd2,
+    StepJudge   = 3'd3,
+    StepSolve   = 3'd4,
+    StepUpdate  = 3'd5
+  } mtp_job_step_e;
+
+  // Per-chain adaptation state for the registers
+  typedef struct packed {
+    logic         frozen;
+    logic         hold;
+    logic         baseline;
+    logic         trial;
+    logic         active_bank;
+    logic         good_bank;
+    logic [1:0]   rejects;
+    mtp_cause_e   last_cause;
+    mtp_job_end_e last_end;
+    logic [15:0]  jobs;
+    logic [15:0]  updates;
+    logic [15:0]  reject_total;
+    logic [15:0]  aborts;
+    mtp_fp_t      nmse;
+    mtp_fp_t      baseline_nmse;
+  } mtp_coef_status_t;
+
+  // Pipeline depths of the floating-point units
+  localparam int unsigned FpAddLatency = 4;
+  localparam int unsigned FpMulLatency = 3;
+  localparam int unsigned FpRsqrtLatency = 16;
 
   // LUT write, one complex entry of one branch
   typedef struct packed {
