@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := mtp_dfe mtp_dfe_1ch
 
-.PHONY: all lint test elab timing tables regs clean
+.PHONY: all lint test elab timing synth tables regs clean
 
 all: lint test elab
 
@@ -16,7 +16,7 @@ lint-%:
 	slang -F rtl/$*.f --top mtp_dfe -Wextra -Werror --quiet
 
 test:
-	MTP_BUILD=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -n $(JOBS) -q dv
+	MTP_BUILD=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -q dv
 
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -30,8 +30,17 @@ elab-%:
 timing:
 	syn/unit_timing.sh
 
+# The one-chain build is timed whole and the four-chain build synthesized for its size.
+# The second runs even when the first fails on timing, and either failure fails the target.
+synth:
+	BUILD=$(abspath $(BUILD))/synth FILELIST=mtp_dfe_1ch PYTHON=$(PYTHON) syn/synth.sh; \
+	status=$$?; \
+	BUILD=$(abspath $(BUILD))/synth FILELIST=mtp_dfe TIMING=0 PYTHON=$(PYTHON) syn/synth.sh && \
+	exit $$status
+
 tables:
 	$(PYTHON) scripts/gen_tables.py
+	$(PYTHON) scripts/gen_rsqrt_table.py
 
 regs:
 	$(PYTHON) scripts/gen_regs.py

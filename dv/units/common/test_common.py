@@ -7,7 +7,8 @@ from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
 PKG = simrun.RTL / "pkg" / "mtp_pkg.sv"
-COMMON = simrun.read_filelist("common/common.f")
+# The floating-point units in the list import the package
+COMMON = [PKG] + simrun.read_filelist("common/common.f")
 MACROS = simrun.read_filelist("common/macros/macros.f")
 
 
@@ -82,8 +83,8 @@ def test_delay():
 
 
 def test_mag():
-    simrun.run("mtp_mag", "tb_common", [PKG] + COMMON, "mag", testcase="mag_exact")
+    simrun.run("mtp_mag", "tb_common", COMMON, "mag", testcase="mag_exact")
 
 
 def test_recip():
-    simrun.run("mtp_recip", "tb_common", [PKG] + COMMON, "recip", testcase="recip_exact")
+    simrun.run("mtp_recip", "tb_common", COMMON, "recip", testcase="recip_exact")
