@@ -1,0 +1,1021 @@
+"""cocotb tests of mtp_coef with Python responders for alignment, the engine and the LUT port."""
+
+import copy
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+import coef_ref as ref
+from coef_ref import F32, bits, from_bits
+
+CHAINS = 4
+STEP_IDLE, STEP_ALIGN, STEP_NMSE, STEP_JUDGE, STEP_SOLVE, STEP_UPDATE = range(6)
+IDENTITY_ORDERS = [1, 0, 0, 0, 0, 0, 0, 0]
+
+
+# Packed struct layouts of mtp_pkg, most significant field first
+def pack(fields):
+    word = 0
+    for width, value in fields:
+        word = (word << width) | (int(value) & ((1 << width) - 1))
+    return word
+
+
+def unpack(word, layout):
+    out = {}
+    shift = sum(width for _, width in layout)
+    for name, width in layout:
+        shift -= width
+        out[name] = (word >> shift) & ((1 << width) - 1)
+    return out
+
+
+def cfp(re, im):
+    return pack([(32, bits(im)), (32, bits(re))])
+
+
+def basis_word(orders, cross_d=(0, 0, 0, 0), cross_e=(0, 0, 0, 0)):
+    fields = [(3, orders[b]) for b in reversed(range(8))]
+    fields += [(2, cross_d[b]) for b in reversed(range(4))]
+    fields += [(2, cross_e[b]) for b in reversed(range(4))]
+    return pack(fields)
+
+
+BASIS_W = 40
+STATUS_LAYOUT = [
+    ("frozen", 1),
+    ("hold", 1),
+    ("baseline", 1),
+    ("trial", 1),
+    ("active_bank", 1),
+    ("good_bank", 1),
+    ("rejects", 2),
+    ("last_cause", 3),
+    ("last_end", 3),
+    ("jobs", 16),
+    ("updates", 16),
+    ("reject_total", 16),
+    ("aborts", 16),
+    ("nmse", 32),
+    ("baseline_nmse", 32),
+]
+STATUS_W = sum(width for _, width in STATUS_LAYOUT)
+LUT_WR_LAYOUT = [("chain", 2), ("bank", 1), ("branch", 3), ("entry", 6), ("q", 16), ("i", 16)]
+ALIGN_JOB_LAYOUT = [("chain", 2), ("slot", 2), ("cap_len", 2), ("software", 1), ("cap_fail", 1)]
+SOLVE_REQ_LAYOUT = [("chain", 2), ("basis", BASIS_W), ("gain_im", 32), ("gain_re", 32)]
+
+
+def signed16(value):
+    return value - 0x10000 if value & 0x8000 else value
+
+
+class Job:
+    """One job as the test scripts it: what the responders answer, and where to abort."""
+
+    def __init__(self, chain, slot=0, cap_fail=False, align_cause=0, x=0.01, sigma=0.0005,
+                 solve_cause=0, delta=None, abort=None):
+        self.chain = chain
+        self.slot = slot
+        self.cap_fail = cap_fail
+        self.align_cause = align_cause
+        self.x = F32(x)
+        self.sigma = F32(sigma)
+        self.gain = (F32(0.8), F32(-0.1))
+        self.solve_cause = solve_cause
+        self.delta = delta
+        self.abort = abort  # (step, kind) with kind "pa", "tx" or "off"
+
+
+class CoefTb:
+    def __init__(self, dut, seed, backpressure=True):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.backpressure = backpressure
+        self.cycle = 0
+        self.adapt_enable = [0] * CHAINS
+        self.mu = [64] * CHAINS
+        self.orders = [list(IDENTITY_ORDERS) for _ in range(CHAINS)]
+        self.lut_bank_cfg = [0] * CHAINS
+        self.pa_fault = [0] * CHAINS
+        self.tx_pulse = [0] * CHAINS
+        self.unfreeze_pulse = [0] * CHAINS
+        self.job_queue = []
+        self.imports = []
+        self.read_addr = (0, 0, 0)
+        self.read_log = []
+        self.clear_records()
+        self.align = None
+        self.align_holding = False
+        self.nmse = None
+        self.solve = None
+        self.current = None
+        self.jobs_sent = []
+        self.protocol_errors = []
+        self.model = [ref.Chain() for _ in range(CHAINS)]
+        self.bursty = False
+        self.lut_stall = 0
+        self.imports_at_solve = []
+
+    def clear_records(self):
+        self.ends = []
+        self.releases = []
+        self.lut_writes = []
+        self.begins = []
+        self.write_ends = []
+        self.writebacks = []
+        self.steps_seen = []
+
+    # Drive and sample
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        dut.adapt_enable.value = sum(v << c for c, v in enumerate(self.adapt_enable))
+        dut.mu.value = sum((v & 0xFF) << (8 * c) for c, v in enumerate(self.mu))
+        dut.basis.value = sum(basis_word(self.orders[c]) << (BASIS_W * c) for c in range(CHAINS))
+        dut.lut_bank_cfg.value = sum(v << c for c, v in enumerate(self.lut_bank_cfg))
+        dut.pa_fault.value = sum(v << c for c, v in enumerate(self.pa_fault))
+        dut.tx_change.value = sum(v << c for c, v in enumerate(self.tx_pulse))
+        dut.unfreeze.value = sum(v << c for c, v in enumerate(self.unfreeze_pulse))
+        self.tx_pulse = [0] * CHAINS
+        self.unfreeze_pulse = [0] * CHAINS
+
+        job = self.job_queue[0] if self.job_queue else None
+        dut.job_valid.value = int(job is not None)
+        dut.job.value = (
+            pack([(2, job.chain), (2, job.slot), (2, 1), (1, 0), (1, job.cap_fail)]) if job else 0
+        )
+
+        def ready():
+            return int(rng.random() < 0.6) if self.backpressure else 1
+
+        dut.align_job_ready.value = ready() if self.align is None else 0
+        self.drive_align()
+        dut.nmse_ready.value = ready() if self.nmse is None else 0
+        self.drive_nmse()
+        dut.solve_ready.value = ready() if self.solve is None else 0
+        self.drive_solve()
+        dut.lut_wr_ready.value = self.lut_ready()
+
+        imp = self.imports[0] if self.imports else None
+        dut.coef_wr_valid.value = int(imp is not None)
+        dut.coef_wr.value = pack([(2, imp[0]), (5, imp[1]), (64, cfp(*imp[2]))]) if imp else 0
+        chain, coef_set, index = self.read_addr
+        dut.coef_rd_chain.value = chain
+        dut.coef_rd_set.value = coef_set
+        dut.coef_rd_index.value = index
+
+    def lut_ready(self):
+        """Random ready, with long stalls in bursty mode like a bank still in use."""
+        if self.lut_stall > 0:
+            self.lut_stall -= 1
+            return 0
+        if self.bursty and self.rng.random() < 0.01:
+            self.lut_stall = self.rng.randint(50, 300)
+            return 0
+        return int(self.rng.random() < 0.6) if self.backpressure else 1
+
+    def drive_align(self):
+        dut = self.dut
+        dut.align_result_valid.value = 0
+        dut.align_result.value = 0
+        if self.align is None:
+            return
+        state = self.align
+        state["wait"] -= 1
+        if state["wait"] > 0:
+            return
+        job = state["job"]
+        cause = job.align_cause
+        aborted = state["aborted"]
+        fields = [
+            (2, job.chain), (2, job.slot), (1, aborted), (3, 0 if aborted else cause), (10, 3),
+            (10, 3), (7, 0), (16, 2000), (16, 2000), (48, 5), (48, 6), (48, 7), (48, 8), (14, 2000),
+        ]
+        dut.align_result_valid.value = 1
+        dut.align_result.value = pack(fields)
+        self.align_holding = not aborted and cause == 0
+        self.align = None
+
+    def drive_nmse(self):
+        dut = self.dut
+        dut.nmse_done.value = 0
+        dut.nmse_result.value = 0
+        if self.nmse is None:
+            return
+        state = self.nmse
+        state["wait"] -= 1
+        if state["wait"] > 0:
+            return
+        job = state["job"]
+        dut.nmse_done.value = 1
+        dut.nmse_result.value = pack(
+            [(1, state["aborted"]), (32, bits(job.x)), (32, bits(job.sigma)),
+             (64, cfp(*job.gain))]
+        )
+        self.nmse = None
+
+    def drive_solve(self):
+        dut = self.dut
+        dut.solve_done.value = 0
+        dut.solve_result.value = 0
+        dut.delta_valid.value = 0
+        dut.delta.value = 0
+        if self.solve is None:
+            return
+        state = self.solve
+        job = state["job"]
+        if state["wait"] > 0:
+            state["wait"] -= 1
+            return
+        beats = job.delta if (job.solve_cause == 0 and not state["aborted"]) else []
+        if state["next"] < len(beats):
+            # An offered beat stays until it is taken
+            if state["offered"] or self.rng.random() < (0.7 if self.backpressure else 1.0):
+                index = state["next"]
+                re, im = beats[index]
+                dut.delta_valid.value = 1
+                dut.delta.value = pack(
+                    [(1, index == len(beats) - 1), (5, index), (64, cfp(re, im))]
+                )
+                state["offered"] = True
+            return
+        dut.solve_done.value = 1
+        dut.solve_result.value = pack(
+            [(1, state["aborted"]), (3, 0 if state["aborted"] else job.solve_cause)]
+        )
+        self.solve = None
+        self.align_holding = False
+
+    def sample(self):
+        """Handshakes and pulses of the clock edge that follows."""
+        dut = self.dut
+        rng = self.rng
+        if self.job_queue and int(dut.job_valid.value) and int(dut.job_ready.value):
+            self.current = self.job_queue.pop(0)
+            self.jobs_sent.append(self.current)
+        if int(dut.align_job_valid.value) and int(dut.align_job_ready.value):
+            word = unpack(int(dut.align_job.value), ALIGN_JOB_LAYOUT)
+            if self.align_holding:
+                self.protocol_errors.append(f"cycle {self.cycle}: align job while the last is held")
+            self.align = dict(job=self.current, wait=rng.randint(4, 30), aborted=0, word=word)
+        if int(dut.align_abort.value):
+            self.align_holding = False
+            if self.align is not None:
+                self.align["aborted"] = 1
+                self.align["wait"] = min(self.align["wait"], 3)
+        if int(dut.nmse_valid.value) and int(dut.nmse_ready.value):
+            self.nmse = dict(job=self.current, wait=rng.randint(4, 30), aborted=0)
+        if int(dut.solve_valid.value) and int(dut.solve_ready.value):
+            word = unpack(int(dut.solve_req.value), SOLVE_REQ_LAYOUT)
+            self.solve = dict(job=self.current, wait=rng.randint(20, 60), aborted=0, next=0,
+                              word=word, offered=False)
+        if int(dut.adapt_abort.value):
+            for state in (self.nmse, self.solve):
+                if state is not None:
+                    state["aborted"] = 1
+                    state["wait"] = min(state["wait"], 3)
+        if self.solve is not None and self.solve["offered"]:
+            if int(dut.delta_valid.value) and int(dut.delta_ready.value):
+                self.solve["next"] += 1
+                self.solve["offered"] = False
+        if int(dut.lut_wr_valid.value) and int(dut.lut_wr_ready.value):
+            self.lut_writes.append(unpack(int(dut.lut_wr.value), LUT_WR_LAYOUT))
+        if self.imports and int(dut.coef_wr_valid.value) and int(dut.coef_wr_ready.value):
+            self.imports.pop(0)
+        begin = int(dut.lut_write_begin.value)
+        end = int(dut.lut_write_end.value)
+        if begin:
+            self.begins.append(begin)
+        if end:
+            self.write_ends.append(end)
+        if int(dut.lut_bank_writeback.value):
+            self.writebacks.append((self.cycle, int(dut.lut_bank_writeback.value)))
+        if int(dut.job_end_valid.value):
+            self.ends.append(
+                (int(dut.job_end_chain.value), int(dut.job_end.value), int(dut.job_end_cause.value))
+            )
+        if int(dut.slot_release_valid.value):
+            self.releases.append(int(dut.slot_release_slot.value))
+        self.read_log.append(int(dut.coef_rd_data.value) if dut.coef_rd_data.value.is_resolvable
+                             else None)
+        step = int(dut.job_step.value)
+        if int(dut.job_busy.value):
+            self.steps_seen.append(step)
+        self.step_now = step
+        if step == STEP_SOLVE and self.imports_at_solve:
+            self.imports += self.imports_at_solve
+            self.imports_at_solve = []
+
+    async def clocks(self, count=1):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+            self.drive()
+            await ReadOnly()
+            self.sample()
+            self.inject_abort()
+            self.cycle += 1
+
+    def inject_abort(self):
+        job = self.current
+        if job is None or job.abort is None or self.step_now != job.abort[0]:
+            return
+        if job.abort[0] == STEP_UPDATE and not self.lut_writes:
+            return
+        kind = job.abort[1]
+        if kind == "pa":
+            self.pa_fault[job.chain] = 1
+        elif kind == "tx":
+            self.tx_pulse[job.chain] = 1
+        else:
+            self.adapt_enable[job.chain] = 0
+        self.abort_kind = kind
+        self.abort_cycle = self.cycle
+        job.abort = None
+
+    async def start(self):
+        dut = self.dut
+        # Reset goes low before the first clock edge, so no flop runs from its random state
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
+        await self.reset()
+
+    async def reset(self, cycles=5):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        # Every input at a random value while in reset
+        for name in ("adapt_enable", "mu", "basis", "lut_bank_cfg", "tx_change", "pa_fault",
+                     "unfreeze", "job_valid", "job", "align_job_ready", "align_result_valid",
+                     "align_result", "nmse_ready", "nmse_done", "nmse_result", "solve_ready",
+                     "solve_done", "solve_result", "delta_valid", "delta", "lut_wr_ready",
+                     "coef_wr_valid", "coef_wr", "coef_rd_chain", "coef_rd_set", "coef_rd_index"):
+            handle = getattr(dut, name)
+            handle.value = self.rng.getrandbits(len(handle))
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        self.job_queue = []
+        self.imports = []
+        self.align = None
+        self.align_holding = False
+        self.nmse = None
+        self.solve = None
+        self.current = None
+        self.pa_fault = [0] * CHAINS
+        self.adapt_enable = [0] * CHAINS
+        self.model = [ref.Chain() for _ in range(CHAINS)]
+        self.clear_records()
+        self.drive()
+        dut.rst_n.value = 1
+        await ReadOnly()
+        self.sample()
+        self.cycle += 1
+
+    async def wait_ready(self, limit=400):
+        for _ in range(limit):
+            await self.clocks()
+            if int(self.dut.job_ready.value):
+                return
+        raise AssertionError("job_ready never rose after reset")
+
+    # Configuration
+    async def enable(self, chain, bank=0, orders=None, mu=None):
+        # A fresh start needs a rising edge of the enable
+        if self.adapt_enable[chain]:
+            await self.disable(chain)
+        if orders is not None:
+            self.orders[chain] = list(orders)
+        if mu is not None:
+            self.mu[chain] = mu
+        self.lut_bank_cfg[chain] = bank
+        self.adapt_enable[chain] = 1
+        self.model[chain].enable(bank)
+        await self.clocks(2)
+
+    async def disable(self, chain):
+        self.adapt_enable[chain] = 0
+        self.model[chain].rollback()
+        await self.clocks(4)
+
+    async def tx_change(self, chain):
+        self.tx_pulse[chain] = 1
+        self.model[chain].tx_change()
+        await self.clocks(2)
+
+    async def unfreeze(self, chain):
+        self.unfreeze_pulse[chain] = 1
+        self.model[chain].unfreeze()
+        await self.clocks(2)
+
+    # Jobs
+    def random_delta(self, count):
+        rng = self.rng
+        out = []
+        for index in range(count):
+            scale = 0.2 / (1 + index)
+            out.append((F32(rng.gauss(0, scale)), F32(rng.gauss(0, scale))))
+        return out
+
+    async def run_job(self, job, limit=40000):
+        """Run one job to its end, check it against the model and return the end."""
+        chain = self.model[job.chain]
+        count = sum(self.orders[job.chain])
+        if job.delta is None:
+            job.delta = self.random_delta(count)
+        self.clear_records()
+        self.job_queue.append(job)
+        self.abort_kind = None
+        self.abort_cycle = None
+        for _ in range(limit):
+            await self.clocks()
+            if self.ends:
+                if self.abort_cycle is not None:
+                    self.abort_latency = self.cycle - self.abort_cycle
+                break
+        else:
+            raise AssertionError(f"job on chain {job.chain} did not end in {limit} clocks")
+        await self.clocks(2)
+        assert len(self.ends) == 1, f"{len(self.ends)} ends for one job"
+        assert self.releases == [job.slot], f"slot releases {self.releases}, expected [{job.slot}]"
+        expected = self.predict(job, chain, count)
+        seen = self.ends[0]
+        assert seen == (job.chain,) + expected[:2], f"job end {seen}, expected {expected[:2]}"
+        assert not self.protocol_errors, self.protocol_errors
+        if expected[0] == ref.END_UPDATE:
+            self.check_lut(job, chain)
+        else:
+            assert not self.write_ends, "LUT write end without an update"
+        self.current = None
+        return expected[0]
+
+    def predict(self, job, chain, count):
+        """Model of one job, applied to the chain's model state."""
+        kind = getattr(self, "abort_kind", None)
+        chain.hold = False
+        if chain.frozen or count == 0 or count > ref.MAX_COEFS:
+            result = (ref.END_REFUSED, ref.CAUSE_NONE, True)
+        elif job.cap_fail:
+            result = (ref.END_REJECT, ref.CAUSE_CAPTURE, True)
+        elif job.align_cause and kind is None:
+            result = (ref.END_REJECT, job.align_cause, True)
+        elif kind is not None:
+            result = self.predict_abort(job, chain, kind)
+        else:
+            chain.nmse = job.x
+            verdict = chain.judge(job.x, job.sigma)
+            if verdict is not None:
+                result = verdict
+            elif job.solve_cause:
+                result = (ref.END_REJECT, job.solve_cause, False)
+            else:
+                coefs = chain.update(self.mu[job.chain], job.delta)
+                self.expected_coefs = coefs
+                result = (ref.END_UPDATE, ref.CAUSE_NONE, False)
+        if result[0] == ref.END_UPDATE:
+            chain.swap(self.expected_coefs)
+        chain.end(*result)
+        if kind == "pa":
+            chain.rollback()
+        elif kind == "tx":
+            chain.tx_change()
+        elif kind == "off":
+            chain.rollback()
+        return result
+
+    def predict_abort(self, job, chain, kind):
+        """An abort ends the job as EndAbort, after any judging that finished before it."""
+        step = self.abort_step
+        if step in (STEP_JUDGE, STEP_SOLVE, STEP_UPDATE):
+            chain.nmse = job.x
+        if step in (STEP_SOLVE, STEP_UPDATE):
+            chain.judge(job.x, job.sigma)
+        return (ref.END_ABORT, ref.CAUSE_NONE, step in (STEP_ALIGN, STEP_NMSE))
+
+    def check_lut(self, job, chain):
+        target = chain.active_bank
+        entries = ref.lut_entries(self.expected_coefs, self.orders[job.chain])
+        assert len(self.lut_writes) == 512, f"{len(self.lut_writes)} LUT writes, expected 512"
+        seen = {}
+        for write in self.lut_writes:
+            assert write["chain"] == job.chain and write["bank"] == target, write
+            key = (write["branch"], write["entry"])
+            assert key not in seen, f"entry {key} written twice"
+            seen[key] = (signed16(write["i"]), signed16(write["q"]))
+        mismatches = [(k, seen[k], entries[k]) for k in entries if seen[k] != entries[k]]
+        assert not mismatches, f"{len(mismatches)} LUT entries differ, first {mismatches[:4]}"
+        assert self.begins and self.write_ends, "missing LUT write begin or end pulse"
+        expected_pulse = 1 << (2 * job.chain + target)
+        assert self.begins == [expected_pulse] and self.write_ends == [expected_pulse]
+
+    async def check_status(self, chains=range(CHAINS)):
+        word = int(self.dut.status.value)
+        for c in chains:
+            st = unpack(word >> (STATUS_W * c), STATUS_LAYOUT)
+            m = self.model[c]
+            expected = dict(
+                frozen=int(m.frozen), hold=int(m.hold), baseline=int(m.base is not None),
+                trial=int(m.trial is not None), active_bank=m.active_bank,
+                good_bank=m.good_bank, rejects=m.rejects, last_end=m.last_end,
+                jobs=m.jobs, updates=m.updates, reject_total=m.reject_total, aborts=m.aborts,
+            )
+            if m.reject_total:
+                expected["last_cause"] = m.last_cause
+            for name, value in expected.items():
+                assert st[name] == value, f"chain {c} status {name} {st[name]}, expected {value}"
+            assert st["nmse"] == bits(m.nmse), f"chain {c} nmse {st['nmse']:#x}"
+            if m.base is not None:
+                assert st["baseline_nmse"] == bits(m.base_mean), (
+                    f"chain {c} baseline {st['baseline_nmse']:#x}, expected {bits(m.base_mean):#x}"
+                )
+            sel = int(self.dut.lut_bank_sel.value) >> c & 1
+            own = int(self.dut.lut_bank_own.value) >> c & 1
+            assert own == self.adapt_enable[c], f"chain {c} own {own}"
+            if own:
+                assert sel == m.active_bank, f"chain {c} bank select {sel}"
+
+    async def read_coef(self, chain, coef_set, index):
+        self.read_addr = (chain, coef_set, index)
+        await self.clocks(2)
+        word = self.read_log[-1]
+        assert word is not None, "coefficient read gave X"
+        return from_bits(word & 0xFFFFFFFF), from_bits(word >> 32)
+
+    async def check_store(self, chains=range(CHAINS)):
+        for c in chains:
+            m = self.model[c]
+            sets = [(0, m.good)]
+            if m.trial is not None:
+                sets.append((1, m.trial_coefs))
+            for coef_set, coefs in sets:
+                for index in range(ref.MAX_COEFS):
+                    re, im = await self.read_coef(c, coef_set, index)
+                    exp = coefs[index]
+                    assert (bits(re), bits(im)) == (bits(exp[0]), bits(exp[1])), (
+                        f"chain {c} set {coef_set} index {index}: {re} {im}, expected {exp}"
+                    )
+
+
+async def make_tb(dut, seed, backpressure=True):
+    tb = CoefTb(dut, seed, backpressure)
+    await tb.start()
+    await tb.wait_ready()
+    return tb
+
+
+async def baseline(tb, chain, x=0.01, sigma=0.0002):
+    """Two matching measurements: the first ends as a measure, the second forms the baseline."""
+    assert await tb.run_job(Job(chain, x=x, sigma=sigma)) == ref.END_MEASURE
+    return await tb.run_job(Job(chain, x=x * 1.05, sigma=sigma))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def first_access_after_reset(dut):
+    """Identity store, ready low through the sweep, a job and an import waiting from cycle one."""
+    tb = CoefTb(dut, 11)
+    await tb.start()
+    tb.read_addr = (2, 0, 0)
+    tb.job_queue.append(Job(0, slot=3, cap_fail=True))
+    tb.imports.append((1, 5, (F32(0.5), F32(-0.25))))
+    await tb.clocks(1)
+    word = tb.read_log[-1]
+    assert word is not None and from_bits(word & 0xFFFFFFFF) == 1.0 and word >> 32 == 0
+    ready_cycles = 0
+    for _ in range(300):
+        if int(dut.job_ready.value):
+            break
+        assert tb.jobs_sent == [] and tb.imports, "job or import taken during the sweep"
+        await tb.clocks()
+        ready_cycles += 1
+    assert 0 < ready_cycles < 300
+    dut._log.info("job_ready rose %d clocks after reset", ready_cycles)
+    await tb.clocks(20)
+    assert not tb.imports, "import not taken"
+    tb.model[1].good[5] = (F32(0.5), F32(-0.25))
+    assert tb.ends == [(0, ref.END_ABORT, 0)], tb.ends
+    tb.model[0].end(ref.END_ABORT, ref.CAUSE_NONE, True)
+    assert tb.releases == [3]
+    await tb.check_store()
+    await tb.check_status()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def judge_cases(dut):
+    """Measure, baseline, accept, reject with rollback, and eight undecided captures to hold."""
+    tb = await make_tb(dut, 21)
+    orders = [3, 2, 0, 0, 2, 0, 0, 0]
+    await tb.enable(0, bank=1, orders=orders, mu=96)
+
+    # Measurements that disagree by more than 1 dB stay measurements
+    assert await tb.run_job(Job(0, x=0.02)) == ref.END_MEASURE
+    assert await tb.run_job(Job(0, x=0.01)) == ref.END_MEASURE
+    assert await tb.run_job(Job(0, x=0.011)) == ref.END_UPDATE
+    await tb.check_status()
+    await tb.check_store([0])
+
+    # Clearly better: accepted, and the next update goes on trial
+    assert await tb.run_job(Job(0, x=0.005, sigma=0.0001)) == ref.END_UPDATE
+    await tb.check_status()
+    await tb.check_store([0])
+
+    # Clearly worse: rolled back as a reject
+    assert await tb.run_job(Job(0, x=0.02, sigma=0.0001)) == ref.END_REJECT
+    await tb.check_status()
+    assert tb.model[0].rejects == 1
+
+    # Baseline with no trial goes straight to an update, which clears the count
+    assert await tb.run_job(Job(0, x=0.006, sigma=0.0001)) == ref.END_UPDATE
+    await tb.check_status()
+    assert tb.model[0].rejects == 0
+
+    # Undecided: noisy captures on both sides of the limit hold until the eighth rolls back
+    for n, x in enumerate([0.0066, 0.0064, 0.0058, 0.0060, 0.0067, 0.0059, 0.0065, 0.0061]):
+        end = await tb.run_job(Job(0, x=x, sigma=0.004))
+        assert end == ref.END_HOLD, f"capture {n} ended {end}"
+        await tb.check_status()
+    assert tb.model[0].hold and tb.model[0].trial is None
+    await tb.check_store([0])
+
+    # A job of a holding chain (a software request) clears the hold
+    assert await tb.run_job(Job(0, x=0.0056, sigma=0.0001)) == ref.END_UPDATE
+    await tb.check_status()
+
+
+def next_up(value):
+    return np.nextafter(F32(value), F32(np.inf), dtype=np.float32)
+
+
+def next_down(value):
+    return np.nextafter(F32(value), F32(-np.inf), dtype=np.float32)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def formation_boundary(dut):
+    """Baseline formation exactly at and one ulp past each 1 dB limit."""
+    tb = await make_tb(dut, 111)
+    await tb.enable(1, orders=[2, 0, 0, 0, 0, 0, 0, 0])
+    # A first measurement with a long mantissa, so one ulp of 10^0.1 moves the product
+    x1 = F32(np.ldexp(F32(2.0) - F32(2.0**-22), -6))
+    upper = ref.fmul(ref.ONE_DB, x1)
+    # The smallest x whose limit still reaches x1
+    lower = F32(x1 / ref.ONE_DB)
+    while ref.fmul(ref.ONE_DB, lower) >= x1:
+        lower = next_down(lower)
+    while ref.fmul(ref.ONE_DB, lower) < x1:
+        lower = next_up(lower)
+    cases = [(upper, ref.END_UPDATE), (next_up(upper), ref.END_MEASURE),
+             (lower, ref.END_UPDATE), (next_down(lower), ref.END_MEASURE)]
+    for x, expected in cases:
+        await tb.tx_change(1)
+        assert await tb.run_job(Job(1, x=x1, sigma=0.0001)) == ref.END_MEASURE
+        end = await tb.run_job(Job(1, x=x, sigma=0.0001))
+        assert end == expected, f"x {x!r} after x1 {x1!r}: end {end}, expected {expected}"
+        await tb.check_status([1])
+
+
+def judge_edge(chain, sigma, miss, hit, outcome, x=None):
+    """Adjacent x values either side of the edge where the model's judge turns to outcome.
+
+    Positive singles order like their bit patterns, so the edge is found by bisection on
+    the bits between miss (another end) and hit (the outcome)."""
+
+    def hits(word):
+        trial = copy.deepcopy(chain)
+        if x is None:
+            result = trial.judge(from_bits(word), F32(sigma))
+        else:
+            result = trial.judge(F32(x), from_bits(word))
+        return (result[0] if result else ref.END_UPDATE) == outcome
+
+    miss, hit = bits(F32(miss)), bits(F32(hit))
+    assert not hits(miss) and hits(hit)
+    while abs(hit - miss) > 1:
+        middle = (miss + hit) // 2
+        if hits(middle):
+            hit = middle
+        else:
+            miss = middle
+    return from_bits(miss), from_bits(hit)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def judge_boundary(dut):
+    """Trial captures one ulp either side of the reject and the accept edges."""
+    tb = await make_tb(dut, 141)
+    await tb.enable(0, orders=[2, 0, 0, 0, 0, 0, 0, 0])
+    sigma = 0.0002
+    for outcome, other, miss, hit in (
+        (ref.END_REJECT, ref.END_HOLD, 0.0125, 0.016),
+        (ref.END_UPDATE, ref.END_HOLD, 0.0125, 0.009),
+    ):
+        for pick in (0, 1):
+            await tb.tx_change(0)
+            assert await tb.run_job(Job(0, x=0.01, sigma=0.0001)) == ref.END_MEASURE
+            assert await tb.run_job(Job(0, x=0.0101, sigma=0.0001)) == ref.END_UPDATE
+            before, after = judge_edge(tb.model[0], sigma, miss, hit, outcome)
+            x = after if pick else before
+            expected = outcome if pick else other
+            end = await tb.run_job(Job(0, x=x, sigma=sigma))
+            assert end == expected, f"x {x!r}: end {end}, expected {expected}"
+            await tb.check_status([0])
+
+    # The same edge found by sigma, where trial and baseline variances weigh alike
+    x = F32(0.0138)
+    for pick in (0, 1):
+        await tb.tx_change(0)
+        assert await tb.run_job(Job(0, x=0.01, sigma=0.0003)) == ref.END_MEASURE
+        assert await tb.run_job(Job(0, x=0.0101, sigma=0.0003)) == ref.END_UPDATE
+        before, after = judge_edge(tb.model[0], None, 0.0004, 0.0001, ref.END_REJECT, x=x)
+        sigma = after if pick else before
+        expected = ref.END_REJECT if pick else ref.END_HOLD
+        end = await tb.run_job(Job(0, x=x, sigma=sigma))
+        assert end == expected, f"sigma {sigma!r}: end {end}, expected {expected}"
+        await tb.check_status([0])
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def damping_and_lut_exact(dut):
+    """Random layouts, imported coefficients, steps and mu, LUT entries bit-exact."""
+    tb = await make_tb(dut, 31)
+    tb.bursty = True
+    rng = tb.rng
+    layouts = [
+        [1, 0, 0, 0, 0, 0, 0, 0],
+        [7, 5, 4, 3, 2, 2, 1, 0],
+        [3, 3, 3, 3, 3, 3, 3, 3],
+        [0, 0, 0, 0, 7, 7, 6, 4],
+        [5, 0, 2, 0, 0, 1, 0, 3],
+        # chain 1 again, so the trial set written with 24 coefficients must clear its tail
+        [2, 2, 2, 2, 1, 1, 1, 0],
+    ]
+    for n, orders in enumerate(layouts):
+        chain = n % CHAINS
+        count = sum(orders)
+        # Imports land while the chain is disabled, then enabling keeps them as last good
+        tb.adapt_enable[chain] = 0
+        await tb.clocks(3)
+        coefs = [(F32(rng.gauss(0, 0.3)), F32(rng.gauss(0, 0.3))) for _ in range(count)]
+        coefs[0] = (F32(1.0 + rng.gauss(0, 0.05)), coefs[0][1])
+        for index, value in enumerate(coefs):
+            tb.imports.append((chain, index, value))
+            tb.model[chain].good[index] = value
+        await tb.clocks(count + 4)
+        assert not tb.imports
+        await tb.enable(chain, bank=rng.randrange(2), orders=orders, mu=rng.randrange(1, 256))
+        await baseline(tb, chain)
+        dut._log.info(
+            "orders %s: %d clocks in the update step with bursty LUT ready",
+            orders, tb.steps_seen.count(STEP_UPDATE),
+        )
+        await tb.check_status([chain])
+        await tb.check_store([chain])
+    dut._log.info("%d layouts converted bit-exact", len(layouts))
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def rejects_freeze_unfreeze(dut):
+    """Three consecutive rejects freeze the chain on its last good bank until unfreeze."""
+    tb = await make_tb(dut, 41)
+    await tb.enable(1, orders=[2, 1, 0, 0, 0, 0, 0, 0])
+    await baseline(tb, 1)
+    assert tb.model[1].trial is not None
+    assert await tb.run_job(Job(1, cap_fail=True, slot=2)) == ref.END_REJECT
+    await tb.check_status([1])
+    assert tb.model[1].trial is None
+    assert await tb.run_job(Job(1, align_cause=ref.CAUSE_CONFIDENCE)) == ref.END_REJECT
+    assert await tb.run_job(Job(1, x=0.01, solve_cause=ref.CAUSE_PIVOT)) == ref.END_REJECT
+    await tb.check_status([1])
+    assert tb.model[1].frozen
+    assert await tb.run_job(Job(1, slot=1)) == ref.END_REFUSED
+    await tb.check_status([1])
+    await tb.unfreeze(1)
+    await tb.check_status([1])
+    assert await tb.run_job(Job(1, x=0.0101)) == ref.END_UPDATE
+    await tb.check_status([1])
+    await tb.check_store([1])
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def aborts_in_every_step(dut):
+    """PA fault, transmit change and disable in each step: EndAbort, no swap, no end pulse."""
+    tb = await make_tb(dut, 51)
+    worst = 0
+    kinds = ["pa", "tx", "off"]
+    steps = [STEP_ALIGN, STEP_NMSE, STEP_JUDGE, STEP_SOLVE, STEP_UPDATE]
+    n = 0
+    for step in steps:
+        for kind in kinds:
+            chain = n % CHAINS
+            n += 1
+            tb.pa_fault[chain] = 0
+            await tb.enable(chain, orders=[4, 2, 0, 0, 1, 0, 0, 0])
+            await baseline(tb, chain)
+            sel_before = tb.model[chain].active_bank
+            tb.abort_step = step
+            job = Job(chain, x=0.005, sigma=0.0001, abort=(step, kind))
+            end = await tb.run_job(job)
+            assert end == ref.END_ABORT, f"step {step} {kind}: end {end}"
+            assert tb.abort_latency < 1200, f"abort took {tb.abort_latency} clocks"
+            worst = max(worst, tb.abort_latency)
+            if step == STEP_UPDATE:
+                assert tb.begins and not tb.write_ends
+                assert len(tb.lut_writes) < 512
+            else:
+                assert not tb.lut_writes
+            await tb.clocks(5)
+            await tb.check_status([chain])
+            if kind == "off":
+                assert tb.writebacks, "no bank writeback after disable"
+                sel = int(dut.lut_bank_sel.value) >> chain & 1
+                assert sel == tb.model[chain].good_bank
+            else:
+                assert int(dut.lut_bank_sel.value) >> chain & 1 == tb.model[chain].active_bank
+            dut._log.info("abort in step %d by %s: bank %d before", step, kind, sel_before)
+            tb.pa_fault[chain] = 0
+            tb.abort_step = None
+    dut._log.info("longest abort to job end: %d clocks (responders answer within 30)", worst)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def tx_change_at_accept(dut):
+    """A transmit change in the clock that takes the job, or the next, aborts it."""
+    tb = await make_tb(dut, 121)
+    for delay in (0, 1, 2):
+        await tb.enable(3, orders=[2, 1, 0, 0, 0, 0, 0, 0])
+        await baseline(tb, 3)
+        assert int(dut.job_ready.value)
+        tb.clear_records()
+        job = Job(3, slot=1, x=0.004, sigma=0.0001)
+        job.delta = tb.random_delta(3)
+        tb.job_queue.append(job)
+        if delay == 0:
+            tb.tx_pulse[3] = 1
+        else:
+            await tb.clocks(delay)
+            tb.tx_pulse[3] = 1
+        for _ in range(20000):
+            await tb.clocks()
+            if tb.ends:
+                break
+        await tb.clocks(2)
+        assert tb.ends == [(3, ref.END_ABORT, 0)], f"delay {delay}: ends {tb.ends}"
+        assert tb.releases == [1]
+        assert not tb.lut_writes
+        chain = tb.model[3]
+        chain.hold = False
+        chain.end(ref.END_ABORT, ref.CAUSE_NONE, True)
+        chain.tx_change()
+        tb.current = None
+        await tb.check_status([3])
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def identity_update(dut):
+    """The identity set with mu = 0 gives 16384 in every entry of branch 0 and zeros elsewhere."""
+    tb = await make_tb(dut, 101)
+    await tb.enable(0, bank=0, orders=[1, 0, 0, 0, 0, 0, 0, 0], mu=0)
+    assert await baseline(tb, 0) == ref.END_UPDATE
+    dut._log.info("identity update: %d clocks in the update step", tb.steps_seen.count(STEP_UPDATE))
+    assert len(tb.lut_writes) == 512
+    for write in tb.lut_writes:
+        expected = (16384, 0) if write["branch"] == 0 else (0, 0)
+        assert (signed16(write["i"]), signed16(write["q"])) == expected, write
+        assert write["bank"] == 1
+    await tb.check_status([0])
+    assert int(dut.lut_bank_sel.value) & 1 == 1
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def commit_change_rolls_back(dut):
+    """A transmit change with a trial on air rolls it back and clears the baseline."""
+    tb = await make_tb(dut, 61)
+    await tb.enable(2, bank=1, orders=[2, 0, 0, 0, 0, 0, 0, 0])
+    await baseline(tb, 2)
+    assert tb.model[2].trial is not None
+    await tb.check_status([2])
+    await tb.tx_change(2)
+    await tb.check_status([2])
+    assert int(dut.lut_bank_sel.value) >> 2 & 1 == 1
+    assert await tb.run_job(Job(2, x=0.01)) == ref.END_MEASURE
+    assert await tb.run_job(Job(2, x=0.0102)) == ref.END_UPDATE
+    # A PA fault alone also rolls a trial back
+    assert tb.model[2].trial is not None
+    tb.pa_fault[2] = 1
+    tb.model[2].rollback()
+    await tb.clocks(3)
+    await tb.check_status([2])
+    tb.pa_fault[2] = 0
+    # Disable writes the last good bank back
+    await tb.disable(2)
+    assert tb.writebacks, "no writeback pulse"
+    await tb.check_status([2])
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def import_and_readback(dut):
+    """Imports into every chain's last good set, read back through the register port."""
+    tb = await make_tb(dut, 71)
+    rng = tb.rng
+    for _ in range(60):
+        chain = rng.randrange(CHAINS)
+        index = rng.randrange(ref.MAX_COEFS)
+        value = (F32(rng.uniform(-2, 2)), F32(rng.uniform(-2, 2)))
+        tb.imports.append((chain, index, value))
+        tb.model[chain].good[index] = value
+    for _ in range(400):
+        await tb.clocks()
+        if not tb.imports:
+            break
+    assert not tb.imports
+    await tb.check_store()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def import_during_job(dut):
+    """Imports into another chain go ahead while a job reads its own last good set."""
+    tb = await make_tb(dut, 131)
+    rng = tb.rng
+    await tb.enable(0, orders=[3, 2, 0, 0, 1, 0, 0, 0])
+    assert await tb.run_job(Job(0, x=0.01)) == ref.END_MEASURE
+    values = [(F32(rng.uniform(-1, 1)), F32(rng.uniform(-1, 1))) for _ in range(ref.MAX_COEFS)]
+    tb.imports_at_solve = [(2, index, value) for index, value in enumerate(values)]
+    assert await tb.run_job(Job(0, x=0.0101)) == ref.END_UPDATE
+    assert not tb.imports and not tb.imports_at_solve, "imports still waiting after the job"
+    tb.model[2].good = list(values)
+    await tb.check_store([0, 2])
+    await tb.check_status([0, 2])
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def reset_in_mid_job(dut):
+    """Reset during the LUT update, then the identity store and a clean job."""
+    tb = await make_tb(dut, 81)
+    await tb.enable(3, orders=[3, 0, 0, 0, 0, 0, 0, 0])
+    await baseline(tb, 3)
+    tb.job_queue.append(Job(3, x=0.004, sigma=0.0001, delta=tb.random_delta(3)))
+    for _ in range(40000):
+        await tb.clocks()
+        if tb.lut_writes:
+            break
+    assert tb.lut_writes
+    await tb.clocks(30)
+    await tb.reset()
+    # First cycle after reset: nothing is ready, reads give the identity
+    assert not int(dut.job_ready.value) and not int(dut.coef_wr_ready.value)
+    assert not int(dut.job_end_valid.value) and not int(dut.lut_wr_valid.value)
+    await tb.wait_ready()
+    await tb.check_store()
+    await tb.check_status()
+    await tb.enable(3, orders=[3, 0, 0, 0, 0, 0, 0, 0])
+    await baseline(tb, 3)
+    await tb.check_store([3])
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def random_jobs(dut):
+    """Random jobs over all chains with random outcomes, checked against the model."""
+    # COEF_SEED and COEF_JOBS widen a local soak; CI runs the defaults
+    tb = await make_tb(dut, int(os.environ.get("COEF_SEED", "91")))
+    rng = tb.rng
+    for chain in range(CHAINS):
+        orders = [rng.randrange(4) for _ in range(8)]
+        orders[0] = max(orders[0], 1)
+        await tb.enable(chain, bank=rng.randrange(2), orders=orders, mu=rng.randrange(1, 200))
+    level = [F32(0.01)] * CHAINS
+    tally = [0] * 6
+    for n in range(int(os.environ.get("COEF_JOBS", "60"))):
+        chain = rng.randrange(CHAINS)
+        roll = rng.random()
+        job = Job(chain, slot=rng.randrange(4))
+        job.x = F32(level[chain] * rng.uniform(0.7, 1.3))
+        job.sigma = F32(job.x * rng.uniform(0.01, 0.2))
+        if roll < 0.08:
+            job.cap_fail = True
+        elif roll < 0.16:
+            job.align_cause = rng.choice([ref.CAUSE_CONFIDENCE, ref.CAUSE_DELAY_STEP])
+        elif roll < 0.22:
+            job.solve_cause = ref.CAUSE_PIVOT
+        elif roll < 0.25:
+            job.x = F32(np.inf)
+        elif roll < 0.45:
+            step = rng.choice([STEP_ALIGN, STEP_NMSE, STEP_JUDGE, STEP_SOLVE, STEP_UPDATE])
+            job.abort = (step, rng.choice(["pa", "tx", "off"]))
+            tb.abort_step = step
+        tally[await tb.run_job(job)] += 1
+        kind = tb.abort_kind
+        tb.abort_step = None
+        if kind == "pa":
+            tb.pa_fault[chain] = 0
+        elif kind == "off":
+            await tb.enable(chain, bank=rng.randrange(2))
+        level[chain] = F32(level[chain] * 0.97)
+        if tb.model[chain].frozen and rng.random() < 0.5:
+            await tb.unfreeze(chain)
+        await tb.check_status([chain])
+    await tb.check_store()
+    dut._log.info("ends (update, reject, measure, hold, abort, refused): %s", tally)
+    assert all(tally[end] for end in (ref.END_UPDATE, ref.END_REJECT, ref.END_MEASURE,
+                                      ref.END_ABORT)), tally
