@@ -198,11 +198,16 @@ We show below that the level never goes above 3, so the fourth entry is spare an
 always finds room. A push into a full FIFO is asserted against.
 
 A writer below the warning line waits for the round robin like a reader, and its budget
-applies. The last one or two words of a capture can therefore sit in the FIFO after the last
-push until the writer is granted, which takes up to the end of the window if the writer has
-used its budget, and forever with a budget of 0. The observation unit must wait until both
-levels read 0 before it ends a capture, and software must give each writer a budget of at
-least 1.
+applies while it keeps pushing. Once a writer has gone four cycles without a push, its words
+are the tail of a capture (or the writer is running below full rate), and its budget no longer
+blocks it. The tail therefore leaves the FIFO through the round robin whatever the budget,
+including a budget of 0, and a capture never hangs on its last words. The observation unit
+waits until both levels read 0 before it ends a capture.
+
+For example, take a reference writer with a budget of 0 at full rate. It is granted only
+when urgent, so its level runs up to 3 between grants. After its last push in cycle t, it is
+still blocked in cycles t + 1 to t + 4 (unless urgent), and from cycle t + 5 it is a
+candidate of the round robin until its FIFO is empty.
 
 Arbitration
 -----------
@@ -244,8 +249,11 @@ the cycle.
    and the round-robin state play no part here, and the round-robin state does not change in
    this cycle.
 
-3. **Bandwidth regulator.** Requester r is blocked when ``used[r] >= budget[r]``. A budget of
-   0 blocks the requester for the whole window, and a budget of W or more never blocks it.
+3. **Bandwidth regulator.** Requester r is blocked when ``used[r] >= budget[r]``, except a
+   writer in its tail, which is never blocked. A writer is in its tail in cycle t when it
+   pushed in none of the cycles t - 4 to t - 1. Both writers start in their tail after reset.
+   A budget of 0 blocks a reader for the whole window, and a budget of W or more never blocks
+   a requester.
 
 4. **Weighted round robin.** This step runs only when no writer is urgent. The candidates are
    the requesters with ``req[r]`` high that are not blocked. If there are none, nobody is
@@ -260,9 +268,12 @@ the cycle.
 
    In both cases ``ptr`` becomes the winner plus one (modulo 4).
 
-5. **Counting.** The window ends in cycle t when ``win_count >= W - 1``. At the end of that
-   cycle ``win_count`` and every ``used[r]`` are cleared, and the grant of cycle t is not
-   counted anywhere. In every other cycle ``win_count`` increments and the granted
+5. **Counting.** A window is the W cycles from ``win_count`` = 0 to ``win_count`` = W - 1,
+   and every grant belongs to the window of the cycle in which it is made, the last cycle
+   included. In the last cycle (``win_count >= W - 1``) the grant is checked against the
+   budget like any other, and at the end of that cycle ``win_count`` and every ``used[r]``
+   are cleared, because no later cycle of the window is left to block. Nothing carries into
+   the next window. In every other cycle ``win_count`` increments and the granted
    requester's ``used`` increments. Urgent grants are counted like any other grant, so a
    writer that was urgent is blocked earlier in step 3, but it is still served in step 2
    whenever it is urgent again.
@@ -276,8 +287,17 @@ requester requesting all the time: starting at ``ptr`` = 0 with zero credits, th
 1, 2, 3, 3, and then the round ends, because no candidate has credit left, even though the
 adaptation reader still holds one.
 
-While its budget is constant, a requester never gets more grants in a window than its budget,
-except through step 2. The export reader is never urgent, so this bound is exact for it.
+While its budget is constant over a window, a requester gets at most its budget of grants
+in step 4 in that window, the grant of the last cycle included, apart from the grants of a
+writer in its tail. Every step-4 grant needs ``used < budget`` in its cycle and raises
+``used`` by one, and the last cycle needs it too, so a budget of B allows B grants and never
+B + 1. Readers are never urgent or in a tail, so the bound is exact for them. Note that the
+bound holds for windows as the arbiter counts them. A span of W cycles that straddles two
+windows can hold up to twice the budget.
+
+A writer in its tail is a candidate in every round, so each of its words is granted within
+two rounds of the round robin. A round holds at most as many step-4 grants as the four
+effective weights add up to.
 
 Deadline argument
 -----------------
@@ -385,7 +405,8 @@ The unit checks the following as concurrent assertions in simulation:
 * a grant goes only to a requester that requests;
 * an urgent writer that is not granted in a cycle is granted in the next;
 * no writer level goes above 3, and no push arrives at a full FIFO;
-* a requester that is blocked and not urgent is not granted;
+* a requester that is blocked and not urgent is not granted, where a writer in its tail is
+  never blocked;
 * each writer pushes at most once in four cycles, with ``write`` set and an address in its
   own region;
 * reader requests have ``write`` clear and are held until granted;

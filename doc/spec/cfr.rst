@@ -86,3 +86,28 @@ A generator plays tap t of the pulse for the peak at sample n in the clock in wh
 n - 127 + t leaves the stage's main delay, so every stage keeps a depth of exactly 192
 clocks. The peak qualifier needs the h samples after n and the scale takes the magnitude and
 reciprocal pipelines, so a generator starts 65 clocks after sample n enters the stage.
+
+Pulse bank switches
+-------------------
+
+Each generator reads its pulse rows from the stage's pulse store, one row of eight taps in
+every eighth clock (its read slot), and keeps up to two rows queued ahead of the row it
+plays. The stage also keeps a copy of row 0 of each bank, taken from the last read of that
+row while the bank was in use, so a pulse normally reads only rows 1 to 31. The copy is
+dropped whenever the bank is idle, because only then can an import rewrite it, so the first
+pulse from a bank after a switch reads all 32 rows.
+
+A pulse lasts 255 clocks, in which a generator gets 31 or 32 read slots. A pulse that reads
+31 rows leaves the queue a little fuller than it found it, and one that reads 32 leaves it
+1/8 of a row emptier. Seven pulses in a row on one generator that each read 32 rows would
+empty the queue and the pulse would play a row it does not have. That needs a bank switch
+between every two of them, so we rule it out at the stage input:
+
+* Two commit markers that change ``pulse_bank`` must reach a stage at least 512 clocks apart.
+
+Pulses on one generator start at least 255 clocks apart, so with this spacing no two
+consecutive back-to-back pulses both read 32 rows, and the queue refills after each one
+that does. The configuration unit keeps any two markers at least 699 clocks apart, so the
+rule always holds in the chain. The stage asserts it at its input
+(``a_bank_switch_spacing``), and the generator asserts that its queue never runs dry
+(``a_row_ready``).

@@ -284,11 +284,9 @@ Fault latch
     again. The pin cause does not depend on ``protect_enable``.
 
 Registers
-    The register file is connected to the stage with no register in between. A write of 1
-    to a chain's bit of ``PA_CLEAR`` whose access cycle is w gives clear(w + 1). A read of
-    ``PA_STATUS`` in access cycle w returns L(w) and the three cause bits of clock w. An
-    interrupt raised in clock u sets the chain's ``PA_FAULT`` bit of ``IRQ_RAW`` from clock
-    u + 1.
+    The register file is connected to the stage with no register in between. The clocks at
+    which ``PA_CLEAR``, ``PA_STATUS`` and ``IRQ_RAW`` act on the latch are given in the
+    interface document, section PA control.
 
 The table gives the resulting timing from 16384 to zero. The bound it must meet is 32 clocks
 (64 samples) from the pin changing, or from the over-power pair leaving the predistorter,

@@ -583,6 +583,35 @@ async def full_load_window_4096(dut):
 # 3. AXI backpressure and error responses
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
+async def writer_budget_zero(dut):
+    """Both writer budgets at 0, once alone and once beside an export: every capture ends and
+    both exports match the model."""
+    bench = CaptureBench(dut, seed=304)
+    await simple_capture_setup(bench, arbiter=(256, (0, 0, 4096, 4096)))
+
+    run = await bench.capture(0)
+    model = bench.transmit_model(run.allocation + 2048)
+    first = bench.expected_capture(run, model)
+    first_len = run.cap_len
+    slot = await bench.check_outcome(run, first, "budget 0, alone")
+
+    # Second capture while the first one is exported, so the export reader competes
+    await bench.start_export(slot, HOST_BASE)
+    run = await bench.start_capture(0)
+    await bench.wait_capture(run)
+    outcome = await bench.wait_export()
+    expect(outcome == "done", f"export ended with {outcome}")
+    bench.check_host(first, first_len, HOST_BASE, label="budget 0, first capture")
+    await bench.release(slot)
+    model = bench.transmit_model(run.allocation + 2048)
+    second = bench.expected_capture(run, model)
+    slot = await bench.check_outcome(run, second, "budget 0, beside an export")
+    await bench.export(slot, HOST_BASE + 0x10_0000)
+    bench.check_host(second, run.cap_len, HOST_BASE + 0x10_0000, label="budget 0, second capture")
+    dut._log.info("two captures with writer budgets of 0 ended and were exported bit-exact")
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def axi_backpressure_and_errors(dut):
     """Slow and erroring write and read channels, with status, IRQ_RAW and the irq pin."""
     bench = CaptureBench(dut, seed=304)

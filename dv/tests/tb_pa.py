@@ -25,10 +25,8 @@ RUN_SYMBOLS = 2
 OTHER_STEPS = (0, 300, 0, 4000)
 LOW_GAIN = 8000
 HIGH_GAIN = 24000
-# The specification does not state how many clocks the PA_CLEAR pulse takes from the
-# register write to the output stage, so each test looks for a delay in this range that
-# reproduces the whole run, and fails if none does.
-CLEAR_DELAYS = range(1, 17)
+# A PA_CLEAR write in access cycle w clears the latch at the output stage in clock w + 1
+CLEAR_DELAY = 1
 
 
 # Stimulus and configuration
@@ -196,6 +194,16 @@ class PaBench:
         self.irq_reads.append((clock, bits))
         return bits
 
+    async def irq_raw_at(self, clock):
+        """IRQ_RAW read with its access phase in exactly this clock, so its setup phase is the clock before."""
+        while self.clock() < clock - 1:
+            await FallingEdge(self.dut.clk)
+        expect(self.clock() == clock - 1, f"an IRQ_RAW read cannot reach clock {clock} any more")
+        bits = await self.irq_raw_pa()
+        access = self.irq_reads[-1][0]
+        expect(access == clock, f"IRQ_RAW read meant for clock {clock} had its access phase in clock {access}")
+        return bits
+
     async def clear_irq(self, chain):
         await self.dfe.write("IRQ_STATUS", 1 << (self.regs["IRQ_STATUS"].fields["PA_FAULT"].shift + chain))
         self.irq_clears[chain].append(await self.dfe.cycle_after() - 1 - CYCLE0)
@@ -273,31 +281,12 @@ def mismatches(bench, chain, recording, model, first, last):
     return problems
 
 
-def fit_clear_delay(bench, chain, plan, recording, clocks, first, last):
-    """(model, fitting clear delays, problems) of one chain over the run."""
+def chain_model(bench, chain, plan, recording, clocks, first, last):
+    """(model, problems) of one chain over the run, with every clear at its access cycle + 1."""
     pin = bench.pin_levels(chain, clocks + 1)
     inputs = chain_inputs(plan, clocks)
-    writes = bench.clear_writes[chain]
-    if not writes:
-        model = model_run(inputs, pin, [])
-        return model, [], mismatches(bench, chain, recording, model, first, last)
-    fits, closest = [], None
-    _, _, ramp = bench.monitor.span(chain, first, last)
-    for delay in CLEAR_DELAYS:
-        model = model_run(inputs, pin, [w + delay for w in writes])
-        problems = mismatches(bench, chain, recording, model, first, last)
-        if not problems:
-            fits.append((delay, model))
-            continue
-        wrong = int(np.sum(ramp != model.ramp[first:last + 1]))
-        if closest is None or wrong < closest[0]:
-            closest = (wrong, delay, problems)
-    if not fits:
-        return None, [], [f"no clear delay of {CLEAR_DELAYS.start} to {CLEAR_DELAYS.stop - 1} clocks fits; "
-                          f"the closest is {closest[1]}: " + "; ".join(closest[2])]
-    # Where several delays give the same run, the run cannot tell them apart, and any of
-    # them describes it.
-    return fits[0][1], [delay for delay, _ in fits], []
+    model = model_run(inputs, pin, [w + CLEAR_DELAY for w in bench.clear_writes[chain]])
+    return model, mismatches(bench, chain, recording, model, first, last)
 
 
 def zero_bound_check(label, recording, reference, start, end):
@@ -313,26 +302,17 @@ def zero_bound_check(label, recording, reference, start, end):
     return last + 1 - reference
 
 
-def quiet(values, clock, span=QUIET):
-    """True when values[clock - span .. clock] are all equal."""
-    window = values[max(clock - span, 0):clock + 1]
-    return bool(np.all(window == window[0]))
-
-
 def check_readings(bench, chain, model, label):
-    """PA_STATUS and IRQ_RAW reads of one chain against the model latch and interrupt.
+    """PA_STATUS and IRQ_RAW reads of one chain against the model, clock by clock.
 
-    The specification does not give the register path delay, so each read is taken where the
-    model has been steady for QUIET clocks and the comparison uses the model at the read.
+    A PA_STATUS read in access cycle w returns the latch and cause bits of clock w. An
+    interrupt raised in clock u shows in IRQ_RAW from clock u + 1, and an IRQ_STATUS clear in
+    access cycle c removes only the interrupts raised before clock c.
     """
     problems = []
-    latch = model.latch.astype(np.int64)
     for clock, status in bench.status_reads[chain]:
         bits = model.bits[clock]
-        if not (quiet(latch, clock) and all(quiet(model.bits[:, k], clock) for k in range(3))):
-            problems.append(f"PA_STATUS read in clock {clock} falls within {QUIET} clocks of a latch change")
-            continue
-        expected = {"latched": int(bits.any())}
+        expected = {"latched": int(model.latch[clock])}
         expected.update({name: int(bits[k]) for k, name in enumerate(CAUSE_NAMES)})
         got = {name: status.get(field) for name, field in STATUS_FIELDS.items()}
         if got != expected:
@@ -340,19 +320,17 @@ def check_readings(bench, chain, model, label):
     fired = np.flatnonzero(model.irq)
     for clock, bits in bench.irq_reads:
         cleared = [c for c in bench.irq_clears[chain] if c < clock]
-        since = cleared[-1] if cleared else -1
-        near = np.abs(fired - clock) <= QUIET
-        if since >= 0:
-            near |= np.abs(fired - since) <= QUIET
-        near = fired[near]
-        if len(near):
-            problems.append(f"IRQ_RAW read in clock {clock} falls within {QUIET} clocks of an interrupt at {near.tolist()}")
-            continue
-        expected = int(np.any((fired > since) & (fired <= clock)))
+        since = cleared[-1] if cleared else 0
+        expected = int(np.any((fired >= since) & (fired < clock)))
         if (bits >> chain) & 1 != expected:
             problems.append(f"IRQ_RAW.PA_FAULT bit {chain} in clock {clock} is {(bits >> chain) & 1}, model {expected} "
-                            f"(interrupts at {fired.tolist()}, last cleared in {since})")
+                            f"(interrupts at {fired.tolist()}, last cleared in {cleared[-1] if cleared else None})")
     expect(not problems, f"{label} chain {chain}: " + "; ".join(problems))
+    near = sum(1 for clock, _ in bench.status_reads[chain]
+               if np.any(np.diff(model.latch[max(clock - 4, 0):clock + 5].astype(np.int8))))
+    bench.dut._log.info(f"{label} chain {chain}: {len(bench.status_reads[chain])} PA_STATUS reads, "
+                        f"{near} of them within 4 clocks of a latch change, and {len(bench.irq_reads)} "
+                        "IRQ_RAW reads match the model")
 
 
 async def check_irq_pin(bench, chain, label):
@@ -408,13 +386,12 @@ async def compare_all(bench, plans, first, last, label):
         recording = recordings[chain]
         start = recording.first_cycle - CYCLE0
         expect(start == first, f"{label} chain {chain}: first valid pair in clock {start}, expected {first}")
-        model, delays, found = fit_clear_delay(bench, chain, plan, recording, last + 2, first, last)
+        model, found = chain_model(bench, chain, plan, recording, last + 2, first, last)
         if found:
             problems.append(f"chain {chain}: " + "; ".join(found))
             continue
         models[chain] = (model, recording)
-        note = f", clear delays that fit {delays}" if delays else ""
-        bench.dut._log.info(f"{label} chain {chain}: clocks {first}..{last} bit-exact with pa_en and pa_ramp{note}")
+        bench.dut._log.info(f"{label} chain {chain}: clocks {first}..{last} bit-exact with pa_en and pa_ramp")
     expect(not problems, f"{label}: " + " | ".join(problems))
     return models
 
@@ -466,17 +443,28 @@ async def pin_fault_mid_traffic(dut):
     await bench.wait_until(first + int(bench.rng.integers(200, 600)))
     edge = await bench.set_pin(target, 1)
     change = edge - 1
+
+    # Reads across the clocks in which the latch and the interrupt rise
+    for _ in range(3):
+        await bench.pa_status(target)
+        await bench.irq_raw_pa()
     await bench.wait_until(edge + 200)
     await bench.pa_status(target)
     await bench.irq_raw_pa()
     await check_irq_pin(bench, target, label)
     await bench.clear_irq(target)
+    await bench.irq_raw_pa()
     await bench.wait_until(bench.clock() + 40)
     await bench.irq_raw_pa()
 
-    # A clear while the pin is still high relatches at once
-    await bench.wait_until(bench.clock() + SETTLE)
-    await bench.pa_clear(target)
+    # A clear while the pin is still high relatches at once. The clear pulse meets the pin
+    # cause in clock w + 1 and raises the interrupt in w + 2, so IRQ_RAW reads 0 in clock
+    # w + 2 and 1 in w + 3.
+    for offset in (2, 3):
+        await bench.wait_until(bench.clock() + SETTLE)
+        await bench.clear_irq(target)
+        access = await bench.pa_clear(target)
+        await bench.irq_raw_at(access + offset)
     await bench.wait_until(bench.clock() + 60)
     await bench.pa_status(target)
     await bench.irq_raw_pa()
@@ -490,6 +478,7 @@ async def pin_fault_mid_traffic(dut):
     await bench.irq_raw_pa()
     await bench.wait_until(bench.clock() + SETTLE)
     release = await bench.pa_clear(target)
+    await bench.pa_status(target)
     await bench.wait_until(release + 200)
     await bench.pa_status(target)
     await bench.irq_raw_pa()
@@ -551,11 +540,12 @@ async def over_power(dut, seed, target, detector):
     await bench.irq_raw_pa()
     await check_irq_pin(bench, target, label)
     await bench.clear_irq(target)
+    await bench.irq_raw_pa()
 
     # A clear while the detector still trips
     await bench.wait_until(bench.clock() + SETTLE)
     early_clear = await bench.pa_clear(target)
-    later = events[(events > early_clear + CLEAR_DELAYS.stop) & (events < settle)]
+    later = events[(events > early_clear + CLEAR_DELAY) & (events < settle)]
     expect(len(later), f"{label}: the model has no event after the clear in clock {early_clear} to relatch on")
     await bench.wait_until(max(settle, int(events[events <= settle][-1])) + 4 + SETTLE)
     await bench.pa_status(target)
@@ -563,6 +553,7 @@ async def over_power(dut, seed, target, detector):
     await bench.clear_irq(target)
     await bench.wait_until(bench.clock() + SETTLE)
     release = await bench.pa_clear(target)
+    await bench.pa_status(target)
     await bench.wait_until(release + 300)
     await bench.pa_status(target)
     await bench.irq_raw_pa()

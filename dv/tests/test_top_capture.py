@@ -12,6 +12,7 @@ TESTS = {
     "capture_export_bit_exact": CAPTURE_UNITS,
     "full_load_window_256": CAPTURE_UNITS,
     "full_load_window_4096": CAPTURE_UNITS,
+    "writer_budget_zero": CAPTURE_UNITS,
     "axi_backpressure_and_errors": CAPTURE_UNITS + ("mtp_dpd",),
     "lut_import_then_dpd_path": IMPORT_UNITS,
     "dr2_commit_during_slow_import": IMPORT_UNITS,
@@ -23,7 +24,8 @@ TESTS = {
     "commit_marker_discards_capture": CAPTURE_UNITS,
 }
 
-BUILD = "top_capture"
+# One four-chain build serves every top-level test file
+BUILD = "top_tests"
 
 
 def missing_units(units):
@@ -40,7 +42,7 @@ def test_capture(testcase):
                     f"{', '.join(missing)} yet", pytrace=False)
     # Cases share one build and may run in parallel, so each gets its own folder for the
     # harness files.
-    run_dir = simrun.BUILD / BUILD / "run" / testcase
+    run_dir = simrun.BUILD / BUILD / "run" / "capture" / testcase
     run_dir.mkdir(parents=True, exist_ok=True)
     simrun.run(
         toplevel="mtp_tb",

@@ -13,14 +13,15 @@ CASES = [
     "reset_with_latched_fault",
 ]
 
-BUILD = "top_pa"
+# One four-chain build serves every top-level test file
+BUILD = "top_tests"
 
 
 @pytest.mark.parametrize("testcase", CASES)
 def test_pa(testcase):
     # Cases share one build and may run in parallel, so each gets its own folder for the
     # harness files.
-    run_dir = simrun.BUILD / BUILD / "run" / testcase
+    run_dir = simrun.BUILD / BUILD / "run" / "pa" / testcase
     run_dir.mkdir(parents=True, exist_ok=True)
     simrun.run(
         toplevel="mtp_tb",

@@ -26,6 +26,9 @@ module mtp_cap_arb
 );
 
   localparam int unsigned PtrW = $clog2(CapRequesters);
+  localparam int unsigned PushGap = 4;
+  localparam int unsigned QuietW = $clog2(PushGap + 1);
+  localparam logic [QuietW-1:0] QuietCycles = QuietW'(PushGap);
   localparam logic [ArbWindowW-1:0] WindowMin = ArbWindowW'(256);
   localparam logic [ArbWindowW-1:0] WindowMax = ArbWindowW'(4096);
   localparam logic [LevelW-1:0] UrgentLevel = LevelW'(FifoDepth - WarnFree);
@@ -35,6 +38,8 @@ module mtp_cap_arb
   logic [CapRequesters-1:0][ArbBudgetW-1:0] used_q;
   logic [CapRequesters-1:0][ArbWeightW-1:0] credit_q;
   logic [PtrW-1:0] ptr_q;
+  logic [QuietW-1:0] ref_quiet_q;
+  logic [QuietW-1:0] fb_quiet_q;
 
   logic [ArbWindowW-1:0] window_len;
   logic window_last;
@@ -42,6 +47,8 @@ module mtp_cap_arb
   logic ref_urgent;
   logic fb_urgent;
   logic any_urgent;
+  logic ref_tail;
+  logic fb_tail;
   logic [CapRequesters-1:0] urgent_grant;
   logic [CapRequesters-1:0] blocked;
   logic [CapRequesters-1:0] candidate;
@@ -85,16 +92,51 @@ module mtp_cap_arb
     end
   end
 
+  // Writer tails
+  // A writer that has not pushed for PushGap cycles has stopped or slowed below full rate.
+  // Its budget is waived then, because a budget of 0 would otherwise strand its last words.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_quiet_q <= QuietCycles;
+      fb_quiet_q  <= QuietCycles;
+    end else begin
+      if (ref_push) begin
+        ref_quiet_q <= '0;
+      end else if (ref_quiet_q != QuietCycles) begin
+        ref_quiet_q <= ref_quiet_q + 1'b1;
+      end
+      if (fb_push) begin
+        fb_quiet_q <= '0;
+      end else if (fb_quiet_q != QuietCycles) begin
+        fb_quiet_q <= fb_quiet_q + 1'b1;
+      end
+    end
+  end
+
+  assign ref_tail = ref_quiet_q == QuietCycles;
+  assign fb_tail  = fb_quiet_q == QuietCycles;
+
   // Bandwidth regulator
   always_comb begin
     for (int unsigned r = 0; r < CapRequesters; r++) begin
       blocked[r] = used_q[r] >= arb_cfg.budget[r];
-      weight_eff[r] = (arb_cfg.weight[r] == '0) ? ArbWeightW'(1) : arb_cfg.weight[r];
-      with_credit[r] = candidate[r] && (credit_q[r] != '0);
+    end
+    if (ref_tail) begin
+      blocked[ReqRef] = 1'b0;
+    end
+    if (fb_tail) begin
+      blocked[ReqFb] = 1'b0;
     end
   end
 
   assign candidate = req & ~blocked;
+
+  always_comb begin
+    for (int unsigned r = 0; r < CapRequesters; r++) begin
+      weight_eff[r] = (arb_cfg.weight[r] == '0) ? ArbWeightW'(1) : arb_cfg.weight[r];
+      with_credit[r] = candidate[r] && (credit_q[r] != '0);
+    end
+  end
 
   // Weighted round robin
   assign new_round = with_credit == '0;

@@ -223,7 +223,7 @@ module mtp_cfr_generator
 
   // A pulse needs a row every 8 clocks and gets a slot every 8 clocks, so the
   // queue runs dry only after seven back-to-back pulses that all fetch their own
-  // row 0. Each of those follows a bank switch, and commits are further apart.
+  // row 0. The stage keeps bank switches too far apart for two of them in a row.
   a_row_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> queue_count_q != '0);
 

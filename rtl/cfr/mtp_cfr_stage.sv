@@ -374,6 +374,33 @@ module mtp_cfr_stage
   assign dout.s      = filled ? out_q : '0;
 
 `ifndef SYNTHESIS
+  // Bank switch spacing
+  // A generator whose pulse fetches its own row 0 falls 1/8 row behind its read slot. We
+  // keep two such pulses from following each other back to back on one generator, which
+  // needs bank switches at least two pulse lengths apart. The commit spacing of the
+  // configuration unit gives that in the chain.
+  localparam int unsigned BankSwitchGap = 512;
+  localparam int unsigned GapW = $clog2(BankSwitchGap + 1);
+
+  logic [GapW-1:0] since_switch_q;
+  logic bank_switch;
+
+  assign bank_switch = din.marker && cfr_cfg.pulse_bank != pulse_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_switch_q <= GapW'(BankSwitchGap);
+    end else if (bank_switch) begin
+      since_switch_q <= GapW'(1);
+    end else if (since_switch_q != GapW'(BankSwitchGap)) begin
+      since_switch_q <= since_switch_q + 1'b1;
+    end
+  end
+
+  a_bank_switch_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_switch |-> since_switch_q == GapW'(BankSwitchGap));
+
   a_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc));
 

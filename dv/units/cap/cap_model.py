@@ -10,6 +10,7 @@ READ_LATENCY = 3
 WINDOW_MIN = 256
 WINDOW_MAX = 4096
 SLOTS = 4
+PUSH_GAP = 4
 
 
 @dataclass
@@ -35,6 +36,13 @@ class ArbModel:
         self.credit = [0] * REQUESTERS
         self.ptr = 0
         self.level = [0, 0]
+        self.quiet = [PUSH_GAP, PUSH_GAP]
+
+    def blocked(self, cfg, r):
+        """A writer that has not pushed for PUSH_GAP cycles is never blocked."""
+        if r in (REF, FB) and self.quiet[r] >= PUSH_GAP:
+            return False
+        return self.used[r] >= cfg.budget[r]
 
     def urgent(self, writer):
         return self.level[writer] >= URGENT_LEVEL
@@ -52,7 +60,7 @@ class ArbModel:
             else:
                 grant = FB
         else:
-            candidate = [req[r] and self.used[r] < cfg.budget[r] for r in range(REQUESTERS)]
+            candidate = [req[r] and not self.blocked(cfg, r) for r in range(REQUESTERS)]
             if any(candidate):
                 weight = [w if w else 1 for w in cfg.weight]
                 with_credit = [candidate[r] and self.credit[r] > 0 for r in range(REQUESTERS)]
@@ -77,6 +85,7 @@ class ArbModel:
 
         for writer in (REF, FB):
             self.level[writer] += push[writer] - (grant == writer)
+            self.quiet[writer] = 0 if push[writer] else min(self.quiet[writer] + 1, PUSH_GAP)
         return grant
 
 

@@ -104,9 +104,9 @@ class Reader:
 async def run_traffic(dut, rng, cycles, cfg_at, ref, fb, adapt, export, drain=64):
     """Drive the four requesters, compare every cycle with the model and return statistics.
 
-    cfg_at maps a cycle number to the configuration that applies from it on. A writer
-    below the warning line with no budget left keeps its last words, so the drain at the
-    end runs with every budget at its maximum.
+    cfg_at maps a cycle number to the configuration that applies from it on. The drain at
+    the end runs with every budget at its maximum, so the readers' last requests are granted
+    too.
     """
     model = ArbModel()
     fifo = {REF: [], FB: []}

@@ -19,6 +19,7 @@ READ_LATENCY = 3
 WINDOW_MIN = 256
 WINDOW_MAX = 4096
 REGION_WORDS = 1024
+PUSH_GAP = 4
 
 
 @dataclass
@@ -56,6 +57,19 @@ class ArbState:
         self.used = [0] * REQUESTERS
         self.credit = [0] * REQUESTERS
         self.ptr = 0
+        # Cycles since each writer last pushed, up to PUSH_GAP
+        self.quiet = [PUSH_GAP, PUSH_GAP]
+
+    def blocked(self, cfg, r):
+        """Budget used up, waived for a writer that has not pushed for PUSH_GAP cycles."""
+        if r in WRITERS and self.quiet[r] >= PUSH_GAP:
+            return False
+        return self.used[r] >= cfg.budget[r]
+
+    def pushed(self, pushes):
+        """Writer pushes of this cycle, seen by the tail rule from the next cycle."""
+        for w in WRITERS:
+            self.quiet[w] = 0 if pushes[w] else min(self.quiet[w] + 1, PUSH_GAP)
 
     def step(self, cfg, levels, reader_valid):
         """One cycle of arbitration. Returns the grant (or None) and whether a writer was urgent."""
@@ -71,7 +85,7 @@ class ArbState:
 
         # Regulator and round robin
         if grant is None:
-            candidates = [requests[r] and self.used[r] < cfg.budget[r] for r in range(REQUESTERS)]
+            candidates = [requests[r] and not self.blocked(cfg, r) for r in range(REQUESTERS)]
             order = [(self.ptr + k) % REQUESTERS for k in range(REQUESTERS)]
             with_credit = [r for r in order if candidates[r] and self.credit[r] > 0]
             if with_credit:
@@ -159,4 +173,5 @@ class CapModel:
         for w in WRITERS:
             if pushes[w] is not None:
                 self.fifo[w].append(pushes[w])
+        self.arb.pushed([p is not None for p in pushes])
         return grant, urgent, response, levels

@@ -127,8 +127,12 @@ class Bench:
         self.share_check = False
         self.window_export = 0
         self.window_clean = False
+        self.window_same_cfg = False
         self.window_cfg = None
         self.shares = []
+        # Round-robin grants per window that the budget governs
+        self.window_regulated = [0] * REQUESTERS
+        self.budget_windows = 0
         self.release = False
         handles = ("ref_level", "fb_level", "adapt_req_ready", "exp_req_ready", "adapt_rsp_valid",
                    "exp_rsp_valid", "adapt_rsp", "exp_rsp", "arb_cfg", "ref_push_valid",
@@ -177,6 +181,8 @@ class Bench:
             self.release = False
         sig["arb_cfg"].value = self.cfg.pack()
 
+        # A writer that has not pushed in the last four cycles is outside its budget
+        tails = [writer.since_push >= PUSH_GAP for writer in self.writers]
         pushes = [writer.next() for writer in self.writers]
         for w, prefix in ((REF, "ref"), (FB, "fb")):
             sig[f"{prefix}_push_valid"].value = int(pushes[w] is not None)
@@ -199,9 +205,12 @@ class Bench:
         self.check_ports(levels)
         self.track_window()
         requests = [levels[REF] > 0, levels[FB] > 0, addrs[0] is not None, addrs[1] is not None]
+        urgent_now = max(levels) >= URGENT_LEVEL
         for r in range(REQUESTERS):
-            if requests[r] and self.model.arb.used[r] >= self.cfg.budget[r]:
+            if requests[r] and self.model.arb.blocked(self.cfg, r):
                 self.blocked[r] += 1
+        regulated = [not urgent_now and not (r in (REF, FB) and tails[r])
+                     for r in range(REQUESTERS)]
         grant, urgent, response, model_levels = self.model.step(
             self.cfg, pushes, [a is not None for a in addrs], addrs)
 
@@ -245,6 +254,8 @@ class Bench:
         del self.recent[:-16]
         if grant == EXPORT and self.window_cfg is not None:
             self.window_export += 1
+        if grant is not None and regulated[grant]:
+            self.window_regulated[grant] += 1
         self.prev_levels = levels
         self.prev_pushes = pushes
         self.cycle += 1
@@ -286,14 +297,28 @@ class Bench:
     def track_window(self):
         """Export grants per window, counted where the window ran under one configuration."""
         if self.model.arb.win_count != 0:
+            if self.cfg != self.window_cfg:
+                self.window_same_cfg = False
             if self.cfg != self.window_cfg or self.readers[1].mode != "continuous":
                 self.window_clean = False
             return
+        if self.window_cfg is not None and self.window_same_cfg:
+            self.check_budgets()
         if self.window_cfg is not None and self.window_clean and self.share_check:
             self.record_share()
+        self.window_same_cfg = True
+        self.window_regulated = [0] * REQUESTERS
         self.window_cfg = ArbCfg(self.cfg.window, list(self.cfg.budget), list(self.cfg.weight))
         self.window_clean = self.readers[1].mode == "continuous"
         self.window_export = 0
+
+    def check_budgets(self):
+        """Budget-governed grants of the window just ended, the last cycle's grant included."""
+        self.budget_windows += 1
+        for r in range(REQUESTERS):
+            if self.window_regulated[r] > self.window_cfg.budget[r]:
+                self.fail(f"{NAMES[r]} got {self.window_regulated[r]} grants under a budget of "
+                          f"{self.window_cfg.budget[r]} in one window")
 
     def record_share(self):
         length = self.window_cfg.window_length()
@@ -440,7 +465,8 @@ async def arb_random(dut):
     await bench.drain()
     words = await bench.read_back(bench.pushed)
     dut._log.info("read back %d words; %s", words, bench.summary())
-    assert bench.both_urgent > 0 and min(bench.blocked) > 0 and bench.checked_reads > 10000, \
+    assert bench.both_urgent > 0 and min(bench.blocked) > 0 and bench.checked_reads > 10000 \
+        and bench.budget_windows > 20, \
         "traffic did not reach both writers urgent, every requester blocked and many reads"
 
 
@@ -496,3 +522,38 @@ async def arb_reset(dut):
                 if value is not None and not isinstance(value, frozenset)}
     words = await bench.read_back(expected)
     dut._log.info("read back %d words; %s", words, bench.summary())
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def arb_writer_tail(dut):
+    """Writers with a budget of 0 or 1 stop pushing under saturating readers, and drain."""
+    bench = Bench(dut, seed=41)
+    rng = random.Random(42)
+    await bench.start()
+    for round_index in range(12):
+        writer_budget = round_index % 2
+        weight = [rng.randint(0, 15) for _ in range(REQUESTERS)]
+        rounds_max = sum(w or 1 for w in weight)
+        bench.set_cfg(ArbCfg(WINDOW_MAX, [writer_budget, writer_budget, BUDGET_MAX, BUDGET_MAX],
+                             weight))
+        for reader in bench.readers:
+            reader.set_mode("continuous")
+        active = rng.choice([(REF,), (FB,), (REF, FB)])
+        for w in active:
+            bench.writers[w].set_mode(rng.choice(["full", "rate"]), rng.randint(PUSH_GAP + 1, 8))
+        await bench.run(rng.randint(40, 400))
+        for writer in bench.writers:
+            writer.set_mode("off")
+
+        # Each word left is granted within two rounds once the writer has gone quiet
+        bound = PUSH_GAP + 1 + 2 * URGENT_LEVEL * 2 * rounds_max
+        for cycle in range(bound):
+            await bench.cycle_step()
+            if bench.prev_levels == [0, 0]:
+                break
+        else:
+            bench.fail(f"writer FIFOs still hold {bench.prev_levels} words {bound} cycles after "
+                       f"the last push, writer budget {writer_budget}")
+        dut._log.info("round %d: writers %s with budget %d drained %d cycles after the last push",
+                      round_index, [NAMES[w] for w in active], writer_budget, cycle + 1)
+    dut._log.info("%s", bench.summary())

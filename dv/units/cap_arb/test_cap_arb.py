@@ -5,7 +5,7 @@ from arb_model import ADAPT, EXPORT, FB, REF, ArbCfg, ArbState
 
 SOURCES = [simrun.RTL / "pkg" / "mtp_pkg.sv"] + simrun.read_filelist("common/common.f") \
     + simrun.read_filelist("cap/cap.f")
-TESTS = ["arb_random", "arb_export_share", "arb_reset"]
+TESTS = ["arb_random", "arb_export_share", "arb_reset", "arb_writer_tail"]
 
 
 def grant_sequence(weights, requesting, cycles):

@@ -13,6 +13,8 @@ INDEX = 1
 # Clocks from a sample entering to the miss event of its peak
 MISS_DELAY = 33
 TAIL = DEPTH + 16
+# Closest bank switches the stage accepts at its input
+BANK_SWITCH_GAP = 512
 
 
 def enabled(stages):
@@ -266,7 +268,9 @@ async def bank_switch_while_playing(dut):
     bench = Bench(dut)
     await bench.start(make_banks(rng))
     x_i, x_q = noise(rng, 6000, 6000)
-    commits = {n: cfg(threshold=9000, win_half=2, pulse_bank=k & 1) for k, n in enumerate(range(0, 6000, 230))}
+    # A commit every 230 samples, switching the bank at every third, 690 samples apart
+    commits = {n: cfg(threshold=9000, win_half=2, pulse_bank=(k // 3) & 1)
+               for k, n in enumerate(range(0, 6000, 230))}
     peaks, missed = await bench.segment(x_i, x_q, commits)
     assert len(peaks) > 80
 
@@ -322,46 +326,62 @@ async def random_settings(dut):
         x_i, x_q = noise(rng, count, 1)
         n = 0
         commits = {}
+        bank = 0
+        switched = -BANK_SWITCH_GAP
         while n < count:
             length = int(rng.integers(200, 800))
             rms = float(rng.choice([500, 3000, 8000, 14000]))
             x_i[n : n + length], x_q[n : n + length] = noise(rng, min(length, count - n), rms)
+            # The bank may change only where the last switch is far enough back
+            if n - switched >= BANK_SWITCH_GAP and rng.integers(0, 2):
+                bank ^= 1
+                switched = n
             commits[n] = cfg(
                 stages=int(rng.integers(0, 4)),
                 threshold=int(rng.choice([0, 1, int(rng.integers(2, 20000)), 65535])),
                 win_half=int(rng.integers(0, 8)),
-                pulse_bank=int(rng.integers(0, 2)),
+                pulse_bank=bank,
             )
             n += length
         peaks, missed = await bench.segment(x_i, x_q, commits)
         dut._log.info(f"random settings: {len(peaks)} peaks, {len(missed)} missed")
 
 
-async def miss_chain(dut, length):
-    """Pulses on generator 0 exactly 255 samples apart, each from the other bank.
+async def miss_chain(dut, length, spacing, gap):
+    """Pulses on generator 0 spacing samples apart, with a bank switch 20 samples before a
+    pulse wherever the last switch is at least gap samples back.
 
-    Each bank lies idle between its uses, so its row-0 copy is dropped and every pulse
-    fetches its own row 0. The run is repeated for all eight slot phases.
+    Each bank lies idle between its uses, so its row-0 copy is dropped and every pulse after
+    a switch fetches its own row 0. The run is repeated for all eight slot phases.
     """
     rng = np.random.default_rng(19)
     bench = Bench(dut)
     await bench.start(make_banks(rng))
     for phase in range(8):
         first = 100 + phase
-        count = first + 255 * length + 100
+        count = first + spacing * length + 100
         x_i = np.zeros(count, dtype=np.int64)
         x_q = np.zeros(count, dtype=np.int64)
         commits = {0: cfg(threshold=8000, win_half=0, pulse_bank=0)}
+        bank = 0
+        switched = -gap
+        own_rows = 0
         for k in range(length):
-            n = first + 255 * k
+            n = first + spacing * k
             x_i[n] = 20000
             x_q[n] = -5000
-            if k:
-                commits[n - 20] = cfg(threshold=8000, win_half=0, pulse_bank=k & 1)
+            if k and n - 20 - switched >= gap:
+                bank ^= 1
+                switched = n - 20
+                commits[n - 20] = cfg(threshold=8000, win_half=0, pulse_bank=bank)
+                own_rows += 1
         peaks, missed = await bench.segment(x_i, x_q, commits)
         assert [g for _, g in peaks] == [0] * length and not missed, f"peaks {peaks}"
+    dut._log.info(f"{length} pulses {spacing} samples apart, {own_rows} of them after a bank switch")
 
 
 @cocotb.test()
-async def miss_chain_6(dut):
-    await miss_chain(dut, 6)
+async def miss_chain_spaced(dut):
+    """Back-to-back pulses with every second one after a bank switch, the closest switches allowed."""
+    await miss_chain(dut, 16, spacing=256, gap=BANK_SWITCH_GAP)
+    await miss_chain(dut, 16, spacing=255, gap=BANK_SWITCH_GAP)

@@ -23,12 +23,11 @@ def test_cfr_stage():
     simrun.run("tb_cfr_stage_top", "tb_cfr_stage", sources(), "cfr_stage")
 
 
-# Known issue: seven back-to-back pulses on one generator that all fetch their own row 0
-# outrun its read slot. They need a bank switch between every two pulses, which commits
-# that are at least one CFR depth apart never give.
-@pytest.mark.xfail(
-    strict=True,
-    reason="known issue: the row fetch falls behind after seven back-to-back pulses that each fetch their own first row",
-)
-def test_cfr_stage_miss_chain_7():
-    simrun.run("tb_cfr_stage_top", "tb_cfr_stage_chain", sources(), "cfr_stage")
+def test_cfr_stage_switch_spacing(capfd):
+    """Bank switches 255 samples apart, which would starve a generator's row queue after seven
+    pulses, trip the stage's input check on the second switch."""
+    with pytest.raises(Exception):
+        simrun.run("tb_cfr_stage_top", "tb_cfr_stage_chain", sources(), "cfr_stage")
+    out, err = capfd.readouterr()
+    assert "a_bank_switch_spacing" in out + err, "the input check did not fire"
+    assert "a_row_ready" not in out + err
