@@ -149,7 +149,8 @@ effect, for:
 * a write to ``COMMIT`` whose snapshot selects an invalid pulse or LUT bank on an enabled
   chain;
 * an import start that is refused because its bank is selected by the committed or the
-  pending configuration, or because another import is still running.
+  pending configuration, because the chain adapts (for a LUT or coefficient import), or
+  because another import is still running.
 
 Reads have no side effects. Write-only fields read as zero.
 
@@ -160,8 +161,8 @@ The manager writes capture exports with ID 0 and reads table imports with ID 1, 
 bursts of 16-byte beats that never cross a 4 KB boundary. ``awcache`` and ``arcache`` are
 ``4'b0011`` and the protection bits are zero. An error response aborts its transfer, sets
 the error status and raises the interrupt. :doc:`spec/dma` gives the host memory layout, the
-burst split, the outstanding limits and the error handling. In this release only the LUT
-import target is built.
+burst split, the outstanding limits and the error handling. The import targets are pulse
+tables, LUT tables and coefficient sets.
 
 PA control
 ----------
@@ -175,6 +176,38 @@ output is zero within 32 clocks (64 samples) of the pin changing or of the over-
 leaving the predistorter. ``pa_en`` then falls and the ``PA_FAULT`` interrupt status of the
 chain is set. Output resumes only after software writes ``PA_CLEAR``. The exact ramp and
 detector arithmetic is in :doc:`spec/transmit`, section Output stage.
+
+The register file drives the output stage with no register in between, so the PA registers
+act on fixed clocks. In the table, w is the access cycle of an APB transfer, t a clock in
+which the chain has a fault cause, and L(t) the chain's fault latch in clock t, all as
+defined in :doc:`spec/transmit`, section Output stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - event
+     - effect
+   * - write of 1 to a chain's bit of ``PA_CLEAR`` in cycle w
+     - the clear pulse is at the output stage in clock w + 1, so a latch with no cause in
+       clock w + 1 reads clear from clock w + 2
+   * - fault cause in clock t
+     - L(t + 1) is set, and the ``PA_FAULT`` interrupt is raised in clock t + 1 if L(t) was
+       clear or a clear pulse was at the stage in clock t
+   * - read of ``PA_STATUS`` in cycle w
+     - returns L(w) and the three cause bits of clock w
+   * - interrupt raised in clock u
+     - the chain's ``PA_FAULT`` bit of ``IRQ_RAW`` is set from clock u + 1, and ``irq`` rises
+       in clock u + 1 if the bit is enabled
+   * - write of 1 to the chain's ``PA_FAULT`` bit of ``IRQ_STATUS`` in cycle w
+     - the ``IRQ_RAW`` bit reads clear from clock w + 1, unless an interrupt is raised in
+       clock w, which keeps it set
+
+For example, take a chain whose pin fault has gone away and a ``PA_CLEAR`` write with its
+access phase in cycle 1000. The latch is still set in clock 1001 and clear from clock 1002,
+so the next APB read, whose access phase is in cycle 1002 at the earliest, returns
+``PA_STATUS.FAULT`` = 0. A pin cause first present in clock 2000 shows in ``PA_STATUS`` from
+clock 2001 and in ``IRQ_RAW.PA_FAULT`` from clock 2002.
 
 Where requests meet
 -------------------
@@ -214,3 +247,20 @@ case.
    * - the four requesters of the capture memory
      - one word per clock. A writer near full is served first, then the window budgets and
        the weighted round robin decide, as :doc:`spec/capture` gives cycle by cycle.
+   * - a software ``CAP_START`` and a scheduled capture
+     - the scheduler never starts in the access cycle of a ``CAP_START`` write or in the
+       clock of a software start, and a start while the observation path is busy is
+       ignored there. Software sees the scheduled captures in ``CAP_STATUS`` like its own.
+   * - LUT writes of an import and of the coefficient manager
+     - both share the chains' LUT write bus, one write per clock. When both wait, they take
+       turns clock by clock, so neither waits for the other's whole table. An import is
+       refused while the chain adapts, so the two never write one chain's bank at once.
+   * - slot releases of software and of the coefficient manager
+     - both go to the one release port of the capture memory. A manager release in the
+       clock of a software ``SLOT_RELEASE`` is passed on one clock later, so neither is lost.
+   * - the manager's bank select and a commit
+     - while a chain adapts, the manager's select replaces the configured LUT bank from the
+       next sample pair on, and a commit changes only the other predistorter fields. When a
+       commit disables adaptation, the manager writes its last good bank into the
+       configuration, so the predistorter keeps that bank when the commit's marker reaches
+       it.

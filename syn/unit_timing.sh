@@ -11,8 +11,9 @@ LIB_DIR=$FLOW_HOME/platforms/asap7/lib/NLDM
 export TMPDIR=/tmp
 
 ALL_TOPS=(mtp_duc mtp_cfr mtp_dpd_hb mtp_dpd_branch mtp_dpd mtp_out mtp_cfg mtp_obs
-  mtp_cap mtp_dma mtp_mag mtp_recip)
-PACKAGES=(pkg/mtp_pkg.sv pkg/mtp_coef_pkg.sv cfg/mtp_cfg_reg_pkg.sv dpd/mtp_dpd_pkg.sv)
+  mtp_cap mtp_dma mtp_mag mtp_recip mtp_align mtp_adapt mtp_coef)
+PACKAGES=(pkg/mtp_pkg.sv pkg/mtp_coef_pkg.sv cfg/mtp_cfg_reg_pkg.sv dpd/mtp_dpd_pkg.sv
+  align/mtp_align_pkg.sv)
 MACROS=(fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64)
 DONT_USE=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
 

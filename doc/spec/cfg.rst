@@ -6,7 +6,9 @@ shadow copy of the configuration struct at any time and then writes the commit r
 shadow is copied into a pending struct in that same cycle and moves into the committed struct
 ``cfg`` at the next carrier strobe with no commit marker in flight. The unit also generates the
 carrier strobe, keeps the validity of every pulse and LUT bank, counts transmit events, raises the
-interrupt and turns the trigger registers into command pulses for the capture and DMA units.
+interrupt and turns the trigger registers into command pulses for the capture and DMA units. It
+also holds the adaptation job scheduler and the adaptation registers, which show the state of
+the coefficient manager.
 
 The register map itself is in the register map document. This page gives the behaviour behind it.
 Cycle numbers below count clock cycles, and a value "in cycle n" is the value a register holds
@@ -30,6 +32,21 @@ Port                       Direction Description
 ``cmd_status``             in        Capture, export and import status (``mtp_cmd_status_t``)
 ``bank_use``               out       Pulse and LUT banks selected or draining (``mtp_bank_use_t``)
 ``irq``                    out       Level interrupt
+``pa_status``, ...         in/out    PA protection status, fault set pulses and clear pulses
+``eff_len``                in        Capture length in force in the capture memory
+``job_*``                  in/out    Jobs to the coefficient manager (``mtp_job_t``), job ends
+                                     and the running job's chain and step
+``coef_status``            in        Per-chain state of the manager (``mtp_coef_status_t``)
+``coef_rd_*``              in/out    Read port of the coefficient store, data one clock after
+                                     the address
+``align_result*``          in        Alignment results (``mtp_align_result_t``)
+``nmse_done``, ...         in        NMSE results (``mtp_nmse_result_t``)
+``adapt_enable``           out       Per chain, chain and adaptation enabled in ``cfg``
+``tx_change``              out       Per chain, pulse with a marker whose commit changed the
+                                     chain's transmit settings
+``unfreeze``               out       Per chain, pulse from an ADAPT_UNFREEZE write
+``lut_bank_own``, ...      in        Bank ownership, select, write-back and update begin and end
+                                     pulses of the manager
 ========================== ========= ==========================================================
 
 The parameter ``NumChains`` (1 to 4, default 4) sets the number of mapped chains. Fields of
@@ -164,10 +181,29 @@ and ``imp_done`` can: the commit is checked with the bank still invalid and is r
 - ``pulse_draining[ch][b]`` is high while BUSY reads 1 and the struct that ``cfg`` held before the
   last marker selected pulse bank b, and ``lut_draining`` likewise.
 
-The DMA unit holds an import into a draining bank until it has drained. Two rules of the
-architecture are not yet implemented here: an import of LUT entries or coefficients is to be
-refused while the chain adapts, and banks owned by the coefficient manager are to be refused too.
-Both need ports from the coefficient manager.
+The DMA unit holds an import into a draining bank until it has drained.
+
+A LUT or coefficient import is also refused with REASON 2 while the chain *adapts*, which is
+while any of these holds in cycle w: ``adapt.enable`` is set in ``cfg`` or in the occupied
+pending struct, the manager owns the chain's bank select (``lut_bank_own``), or the manager runs
+a job of the chain. The manager writes the inactive bank and swaps the banks on its own while a
+chain adapts, so neither bank is free for an import then. A bank the manager owns is also
+counted as selected in ``bank_use.lut_selected``.
+
+Coefficient manager and LUT banks
+---------------------------------
+
+The manager marks the bank it updates. A ``lut_write_begin`` pulse makes the bank invalid from
+the next cycle, and ``lut_write_end`` makes it valid, so a commit that selects a half-written
+bank is refused with REASON 3. An update that is aborted after its first write gives no end, and
+the bank stays invalid until an import or a later update fills it.
+
+A ``lut_bank_writeback`` pulse for a chain copies ``lut_bank_sel`` into the chain's
+``dpd.lut_bank`` field of the shadow, of ``cfg`` and of the pending struct in the next cycle.
+This is the only change of ``cfg`` that comes without a marker. It wins over a software write of
+CH_DPD_CTRL and over a launch in the same cycle, because the pending struct may still name a
+bank the manager has rejected. Only the bank select changes, and the predistorter reads it at
+the next marker, long after the write-back.
 
 Commands
 --------
@@ -194,6 +230,81 @@ the increment of cycle w, so an event in the clear cycle is not lost. For exampl
 65534 that sees an ``out_sat`` of 3 reads 65535, and a clear in a cycle with ``dpd_sat`` = 2 leaves
 the DPD counter at 2.
 
+Adaptation registers
+--------------------
+
+The per-chain registers CH_ADAPT_STATUS, CH_ADAPT_COUNT, CH_ADAPT_REJECTS, CH_ADAPT_NMSE and
+CH_ADAPT_BASELINE read the manager's ``coef_status`` of the chain live, and ADAPT_STATUS reads
+``job_busy``, ``job_chain`` and ``job_step`` live with the scheduler's queue flag. ALIGN_LAG,
+ALIGN_PHASE and ALIGN_CONF show the last alignment result, aborted or not, from the cycle after
+its ``result_valid``. ALIGN_GAIN_RE and ALIGN_GAIN_IM show the gain of the last NMSE result that
+was not aborted. All of these reset to 0.
+
+ADAPT_COEF_SEL drives the read address of the coefficient store, and ADAPT_COEF_RE and
+ADAPT_COEF_IM read the data port. The store answers one clock after the address, and the select
+is a register, so a read that follows the select write is always at least two clocks later and
+needs no wait state. The two halves are read in separate transfers, so an update between them
+can pair the real part of one set with the imaginary part of the next. ADAPT_COEF_SEL resets to
+0, which names coefficient 0 of chain 0's last good set, and that set is the identity after
+reset, so ADAPT_COEF_RE reads 0x3F800000 (1.0) after reset.
+
+A write of ADAPT_JOB with ``pstrb[0]`` set requests a job for its chain (ignored for a chain at
+or above ``NumChains``). A write of ADAPT_UNFREEZE pulses ``unfreeze`` of each chain whose bit
+is 1 in the next cycle.
+
+``tx_change`` of a chain is high in a marker cycle when the launched struct differs from the
+previous ``cfg`` in the chain's carriers (enable, class, NCO word or gain), its CFR fields or its
+output gain. ``adapt_enable`` is ``enable`` and ``adapt.enable`` of the chain in ``cfg``.
+
+Job scheduler
+-------------
+
+The scheduler decides which chain is captured next for adaptation. Each chain has a 24-bit
+interval timer that counts down once every 16 clocks, from a prescaler that runs freely from
+reset. The timer holds ``adapt.interval`` from the cycle after the chain's job end and from the
+cycle after ``adapt_enable`` rises, and it stops at 0. Because the prescaler is not
+restarted, a chain with interval I that nothing else holds up starts its next capture between
+16 (I - 1) + 3 and 16 (I - 1) + 18 clocks after its job end, counting the job end cycle as 0 and
+the capture start as the cycle of ``cmd.cap_start``. An interval of 0 makes the chain due at once.
+
+A chain is *ready* when ``adapt_enable`` is high and was high in the clock before (its timer
+is loaded in the clock the enable rises), the manager shows it neither frozen nor
+holding, its PA fault is not latched (``pa_status`` bit 0), no job of it is in flight and its
+orders sum to 1 to 24. A job is in flight from its capture start until the manager's
+``job_end_valid`` for the chain, or until its capture ends without a slot. A chain whose orders
+sum to 0 or more than 24 is never captured, so it gets no job at all. A ready chain is *due* when
+its timer is 0, or when software has requested a job for it. An ADAPT_JOB request is kept for an
+enabled chain that is not frozen, ignores the hold and the timer, and is cleared when the chain's
+capture is kept, or when the chain's adaptation is disabled or frozen.
+
+The scheduler starts a capture in cycle t + 1 when these hold in cycle t:
+
+- a chain is due, picked in round robin starting after the chain last started;
+- ``cmd_status.cap_busy`` is low and no capture of the scheduler is running or being started;
+- no CAP_START write is in its access cycle and no software ``cap_start`` is in the cycle;
+- the queue holds no captured job;
+- ``slot_free`` is not zero;
+- ``eff_len`` equals ``obs.cap_len`` of ``cfg`` (with 3 taken as 2).
+
+``cmd.cap_start`` and ``cmd.cap_chain`` carry the scheduler's start. A software start is passed
+through when the scheduler does not start, and is dropped if both start in one cycle, which the
+rules above prevent.
+
+The capture then runs on the observation path. A capture discarded by a marker is retried there
+and changes nothing here. When it ends with ``cap_done``, the capture is queued as a job with
+the chain, ``cap_slot``, ``eff_len``, ``cap_fail`` and whether software asked for it, and
+``job_valid`` is high from the next cycle until ``job_ready``. A capture that failed screening is
+queued the same way. A capture that found no slot (``cap_fail`` without ``cap_done``) ends the
+chain's flight, and the chain is retried when it is next due.
+
+The queue holds one job. The next capture can run while the manager works on another chain's
+job, but none starts while a job waits, so every kept capture finds room. ADAPT_STATUS.QUEUED
+reads the queue flag.
+
+ADAPT_CYCLES holds, from the cycle after a job end, the clocks from the scheduler's capture start
+of that chain to the cycle of the job end, with a 32-bit counter that wraps. For example, a
+capture started in cycle 100 whose job ends in cycle 70,100 reads 70,000.
+
 Interrupts
 ----------
 
@@ -214,6 +325,9 @@ EXP_ERROR    ``cmd_status.exp_error``
 IMP_DONE     ``cmd_status.imp_done``
 IMP_ERROR    ``cmd_status.imp_error``
 PA_FAULT     ``pa_fault_set[ch]``, bit 14 + ch, when a chain's PA fault latches
+JOB_DONE     ``job_end_valid``
+JOB_REJECT   ``job_end_valid`` with ``job_end`` = ``EndReject``
+FREEZE       ``coef_status[ch].frozen`` rising, bit 20 + ch
 ============ ===============================================================
 
 PA_STATUS reads the output stages' ``pa_status`` inputs live, four bits per chain. A write of

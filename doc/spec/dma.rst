@@ -6,8 +6,8 @@ has two independent engines. The export engine reads a capture slot through the 
 port of the capture memory and writes it to the host over the AW, W and B channels. The import
 engine reads a table from the host over the AR and R channels and writes it into a chain's
 inactive bank, either a LUT bank through the predistorter's LUT write port or a pulse bank through
-the CFR's pulse write port. Both engines can run at the same time, and neither waits for the
-other.
+the CFR's pulse write port. It also loads a chain's coefficient set into the coefficient
+manager. Both engines can run at the same time, and neither waits for the other.
 
 Cycles are numbered as in the capture memory specification: a value applied to an input during
 cycle t is seen by the logic in cycle t, and a register loaded at the end of cycle t shows its new
@@ -100,10 +100,14 @@ pulses are high for one cycle.
      - out
      - ``mtp_pulse_wr_t``
      - pulse row write payload, shared by all chains
+   * - ``coef_wr_valid``, ``coef_wr_ready``, ``coef_wr``
+     - out, in, out
+     - 1, 1, ``mtp_coef_wr_t``
+     - coefficient write to the coefficient manager, chain in the payload
 
 At most one bit of ``lut_wr_valid`` is high, the one of the chain named in ``lut_wr.chain``, and
-likewise for ``pulse_wr_valid`` and ``pulse_wr.chain``. The two write ports are never valid in
-the same cycle.
+likewise for ``pulse_wr_valid`` and ``pulse_wr.chain``. No two of the three write ports are
+valid in the same cycle.
 
 The AXI signals the unit drives as constants are listed below. Every other AXI signal is
 described in the sections that follow.
@@ -230,10 +234,10 @@ Import
 
 Software starts an import with ``cmd.imp_start``, which carries the target (``imp_target``), the
 chain (``imp_chain``), the bank (``imp_bank``) and the host address (``imp_addr``). The register
-file has already checked the start and marked the bank invalid. This release imports LUT tables
-(target ``ImportLut``) and pulse tables (target ``ImportPulse``). A start with another target, or
-with a chain at or above ``NumChains``, raises ``imp_error`` in the next cycle and does nothing
-else. ``imp_start`` while an import is running is ignored, which the register file never sends.
+file has already checked the start and marked the bank invalid. The unit imports pulse tables
+(target ``ImportPulse``), LUT tables (target ``ImportLut``) and coefficient sets (target
+``ImportCoef``). A start with target 3, or with a chain at or above ``NumChains``, raises
+``imp_error`` in the next cycle and does nothing else. ``imp_start`` while an import is running is ignored, which the register file never sends.
 
 Table layout
 ~~~~~~~~~~~~
@@ -248,11 +252,21 @@ in the pulse store of the crest-factor reduction specification. Row j is at host
 to A + 32j + 31 with its bits [7:0] at the lowest address, so it takes two beats, bits [127:0]
 first. For example, beat 5 carries bits [255:128] of row 2, which are taps 20 to 23.
 
+A coefficient set is 192 bytes: the 24 complex singles of one chain in index order, 8 bytes
+each. Coefficient i is at host bytes A + 8i to A + 8i + 7, with its real part (an IEEE single,
+little-endian) in the lower four bytes and its imaginary part in the upper four. Each 128-bit
+beat carries two coefficients, so beat i holds coefficient 2i in bits [63:0] and 2i + 1 in bits
+[127:64], each as {imaginary [63:32], real [31:0]}. For example, beat 3 carries coefficients 6
+and 7. The index follows the chain's polynomial orders as described in the adaptation engine
+specification, so a set is only meaningful for the orders it was made for.
+
 Read bursts
 ~~~~~~~~~~~
 
-The 128 beats of a LUT table or the 64 beats of a pulse table are read with AR bursts split as
-above, so an aligned LUT table takes eight bursts of 16 beats and an aligned pulse table four. A
+The 128 beats of a LUT table, the 64 beats of a pulse table or the 12 beats of a coefficient set
+are read with AR bursts split as above, so an aligned LUT table takes eight bursts of 16 beats, an
+aligned pulse table four and a coefficient set one or two (a set at 0xF80 is read as 8 beats and
+then 4). A
 burst is outstanding from the cycle its address appears on AR until its last beat is taken, and
 at most four are outstanding. R beats go into a buffer of four beats, and
 ``m_axi_rready`` is high while the buffer has room.
@@ -277,6 +291,17 @@ held until the CFR raises ``pulse_wr_ready``, which it keeps low while the bank 
 ``imp_done`` is pulsed in the cycle after the handshake of row 31, and ``imp_busy`` falls in that
 cycle.
 
+Coefficient writes
+~~~~~~~~~~~~~~~~~~
+
+Coefficients leave the buffer in index order, one per cycle at most, on the coefficient write
+port, with ``coef_wr.chain`` = ``imp_chain``, ``coef_wr.index`` = i and ``coef_wr.value`` the
+coefficient. ``imp_bank`` is not used. A write is held until the coefficient manager raises
+``coef_wr_ready``. The manager writes the set into the chain's last good coefficients.
+``imp_done`` is pulsed in the cycle after the handshake of coefficient 23, and ``imp_busy`` falls
+in that cycle. The register file refuses the start while the chain adapts (see the
+configuration unit specification), so the manager never sees an import into a set it is using.
+
 Read errors
 ~~~~~~~~~~~
 
@@ -284,7 +309,7 @@ An R beat with SLVERR or DECERR aborts the import. That beat and every later one
 and from the next cycle ``m_axi_rready`` stays high until every outstanding burst has delivered
 its last beat. No new AR request is made, but an address already on AR is held until it is
 accepted and its beats are drained as well. No entry or row is written after the error, except
-that a write already on the LUT or pulse port is held until it is taken. The first half of a row
+that a write already on the LUT, pulse or coefficient port is held until it is taken. The first half of a row
 whose second beat did not arrive is dropped. The buffer is emptied at one beat per cycle.
 ``imp_error`` is pulsed, and ``imp_busy`` falls, in the cycle after the first cycle that starts
 with no burst outstanding, no address on AR, an empty buffer and no write waiting (or with that
@@ -295,7 +320,7 @@ Reset
 
 Reset stops both engines at once. While ``rst_n`` is low, ``m_axi_awvalid``, ``m_axi_wvalid``,
 ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``, ``exp_req_valid``, every ``lut_wr_valid``,
-every ``pulse_wr_valid`` and every status output are low. Transactions that were in flight on
+every ``pulse_wr_valid``, ``coef_wr_valid`` and every status output are low. Transactions that were in flight on
 AXI are abandoned, so the subordinate must be reset with the block. The capture memory frees the
 exported slot in the same reset. After reset both engines are idle and accept a start in the
 first cycle.
@@ -305,9 +330,9 @@ Assertions
 
 The unit checks the following as concurrent assertions in simulation:
 
-* AW, W, AR, the capture reader request, the LUT write and the pulse write keep valid and payload
-  stable until ready, and so do B and R on the subordinate side;
-* at most one chain's LUT or pulse write is valid, and never both ports at once;
+* AW, W, AR, the capture reader request, the LUT, pulse and coefficient writes keep valid and
+  payload stable until ready, and so do B and R on the subordinate side;
+* at most one chain's LUT or pulse write is valid, and at most one of the three write ports;
 * every AW and AR request has a length of at most 16 beats, size 16 bytes, an aligned address
   and no 4 KB crossing;
 * no W beat is sent ahead of its AW handshake, every burst gets exactly one ``wlast`` and all

@@ -2,7 +2,8 @@
 // into the pending struct in its access cycle. The commit block moves it into cfg at
 // a strobe and launches the marker. We track pulse and LUT bank validity here,
 // refuse commits and imports that would expose a bank being written, and turn the
-// trigger registers into one-clock command pulses.
+// trigger registers into one-clock command pulses. The adaptation registers and the
+// job scheduler sit in their own blocks below.
 module mtp_cfg
   import mtp_pkg::*;
   import mtp_cfg_reg_pkg::*;
@@ -42,7 +43,40 @@ module mtp_cfg
     // PA protection of each chain: bit 0 fault latched, then the pin, peak and average causes
     input  logic [MaxChains-1:0][3:0] pa_status,
     input  logic [MaxChains-1:0]      pa_fault_set,
-    output logic [MaxChains-1:0]      pa_clear
+    output logic [MaxChains-1:0]      pa_clear,
+
+    // Capture length in force in the capture memory
+    input logic [CapLenW-1:0] eff_len,
+
+    // Coefficient manager jobs and state
+    output logic                              job_valid,
+    input  logic                              job_ready,
+    output mtp_job_t                          job,
+    input  logic                              job_end_valid,
+    input  logic              [ChainIdxW-1:0] job_end_chain,
+    input  mtp_job_end_e                      job_end,
+    input  logic                              job_busy,
+    input  logic              [ChainIdxW-1:0] job_chain,
+    input  mtp_job_step_e                     job_step,
+    input  mtp_coef_status_t  [NumChains-1:0] coef_status,
+    output logic              [ChainIdxW-1:0] coef_rd_chain,
+    output logic                              coef_rd_set,
+    output logic              [ CoefIdxW-1:0] coef_rd_index,
+    input  mtp_cfp_t                          coef_rd_data,
+    input  logic                              align_result_valid,
+    input  mtp_align_result_t                 align_result,
+    input  logic                              nmse_done,
+    input  mtp_nmse_result_t                  nmse_result,
+    output logic              [NumChains-1:0] adapt_enable,
+    output logic              [NumChains-1:0] tx_change,
+    output logic              [NumChains-1:0] unfreeze,
+
+    // LUT banks of the coefficient manager
+    input logic [NumChains-1:0]      lut_bank_own,
+    input logic [NumChains-1:0]      lut_bank_sel,
+    input logic [NumChains-1:0]      lut_bank_writeback,
+    input logic [NumChains-1:0][1:0] lut_write_begin,
+    input logic [NumChains-1:0][1:0] lut_write_end
 );
 
   localparam int unsigned ChainsW = 4;
@@ -80,16 +114,13 @@ module mtp_cfg
 
   // State
   mtp_cfg_t shadow_q;
-  bank_bits_t pulse_valid_q;
-  bank_bits_t lut_valid_q;
+  bank_bits_t pulse_valid;
+  bank_bits_t lut_valid;
   commit_result_e commit_reason_q;
   logic [ChainIdxW-1:0] commit_chain_q;
-  logic imp_busy_q;
-  mtp_import_target_e imp_target_q;
-  logic [ChainIdxW-1:0] imp_chain_q;
-  logic imp_bank_q;
-  import_result_e imp_reason_q;
-  logic imp_refused_q;
+  logic imp_busy;
+  import_result_e imp_reason;
+  logic imp_refused;
   logic exp_refused_q;
   logic [AxiAddrW-1:0] exp_addr_q;
   logic [AxiAddrW-1:0] imp_addr_q;
@@ -116,6 +147,31 @@ module mtp_cfg
   logic [15:0] event_count;
   logic [IrqSources-1:0] irq_raw;
   logic [IrqSources-1:0] irq_enable;
+
+  // Adaptation block
+  logic adapt_hit;
+  logic adapt_read_only;
+  word_t adapt_read;
+  logic job_request;
+  logic [ChainIdxW-1:0] job_request_chain;
+  logic job_done;
+  logic job_reject;
+  logic [MaxChains-1:0] freeze_set;
+  logic [NumChains-1:0] frozen;
+  logic [NumChains-1:0] hold;
+  logic [NumChains-1:0] pa_fault;
+  logic sched_queued;
+  logic [31:0] sched_cycles;
+  logic sched_cap_start;
+  logic [ChainIdxW-1:0] sched_cap_chain;
+  logic [MaxChains-1:0] pending_adapt;
+  // Chains at or above NumChains never change
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MaxChains-1:0] tx_change_all;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MaxChains-1:0] lut_owned;
+  logic [MaxChains-1:0] lut_owned_bank;
+  logic [MaxChains-1:0] lut_writeback;
 
   // Register writes of this cycle
   logic commit_write;
@@ -177,7 +233,7 @@ module mtp_cfg
       event_chain
   ) && (32'(event_index) < EventsPerChain);
   assign in_shared = aligned && (region == RegionShadow) && shared_word_mapped(word);
-  assign mapped = in_chain || in_global || in_command || in_event || in_shared;
+  assign mapped = in_chain || in_global || in_command || in_event || in_shared || adapt_hit;
 
   // Read view
   always_comb begin
@@ -185,6 +241,9 @@ module mtp_cfg
     read_only  = 1'b0;
     if (in_chain) begin
       read_value = chain_read(shadow_q.chain[block_chain], word);
+    end else if (adapt_hit) begin
+      read_value = adapt_read;
+      read_only  = adapt_read_only;
     end else if (in_shared) begin
       read_value = shared_read({shadow_q.obs, shadow_q.adapt, shadow_q.arb}, word);
     end else if (in_event) begin
@@ -214,8 +273,8 @@ module mtp_cfg
         end
         WordBankValid: begin
           for (int unsigned ch = 0; ch < MaxChains; ch++) begin
-            read_value[2*ch+:2]   = pulse_valid_q[ch];
-            read_value[8+2*ch+:2] = lut_valid_q[ch];
+            read_value[2*ch+:2]   = pulse_valid[ch];
+            read_value[8+2*ch+:2] = lut_valid[ch];
           end
           read_only = 1'b1;
         end
@@ -277,9 +336,9 @@ module mtp_cfg
           read_only     = 1'b1;
         end
         WordImpStatus: begin
-          read_value[0]   = imp_busy_q;
-          read_value[6:4] = imp_reason_q;
-          read_value[8]   = imp_refused_q;
+          read_value[0]   = imp_busy;
+          read_value[6:4] = imp_reason;
+          read_value[8]   = imp_refused;
         end
         default:       read_value = '0;
       endcase
@@ -301,11 +360,11 @@ module mtp_cfg
       for (int unsigned ch = 0; ch < NumChains; ch++) begin
         if (commit_result == CommitAccepted) begin
           if (shadow_q.chain[ch].enable && (shadow_q.chain[ch].cfr.stages != '0) &&
-              !pulse_valid_q[ch][shadow_q.chain[ch].cfr.pulse_bank]) begin
+              !pulse_valid[ch][shadow_q.chain[ch].cfr.pulse_bank]) begin
             commit_result = CommitPulseInvalid;
             commit_refuse_chain = ChainIdxW'(ch);
           end else if (shadow_q.chain[ch].enable && !shadow_q.chain[ch].dpd.bypass &&
-                       !lut_valid_q[ch][shadow_q.chain[ch].dpd.lut_bank]) begin
+                       !lut_valid[ch][shadow_q.chain[ch].dpd.lut_bank]) begin
             commit_result = CommitLutInvalid;
             commit_refuse_chain = ChainIdxW'(ch);
           end
@@ -322,24 +381,7 @@ module mtp_cfg
   assign import_chain = wdata_q[5:4];
   assign import_bank = wdata_q[6];
 
-  always_comb begin
-    import_result = ImportAccepted;
-    if (!(import_target inside {ImportPulse, ImportLut, ImportCoef}) || !chain_mapped(
-            import_chain
-        )) begin
-      import_result = ImportBadTarget;
-    end else if (imp_busy_q) begin
-      import_result = ImportInFlight;
-    end else if (((import_target == ImportPulse) &&
-                  bank_use.pulse_selected[import_chain][import_bank]) ||
-                 ((import_target == ImportLut) &&
-                  bank_use.lut_selected[import_chain][import_bank])) begin
-      import_result = ImportSelected;
-    end
-  end
-
   assign import_write = in_command && (word == WordImpStart) && write_q && strb_q[0];
-  assign import_accept = access && import_write && (import_result == ImportAccepted);
 
   // Error response, driven from registered request copies and state
   assign pslverr = sel_q && (!mapped || (write_q && read_only) ||
@@ -351,11 +393,18 @@ module mtp_cfg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= CfgReset;
-    end else if (do_write && in_chain) begin
-      shadow_q.chain[block_chain] <= chain_write(shadow_q.chain[block_chain], word, merged);
-    end else if (do_write && in_shared) begin
-      {shadow_q.obs, shadow_q.adapt, shadow_q.arb} <=
-          shared_write({shadow_q.obs, shadow_q.adapt, shadow_q.arb}, word, merged);
+    end else begin
+      if (do_write && in_chain) begin
+        shadow_q.chain[block_chain] <= chain_write(shadow_q.chain[block_chain], word, merged);
+      end else if (do_write && in_shared) begin
+        {shadow_q.obs, shadow_q.adapt, shadow_q.arb} <=
+            shared_write({shadow_q.obs, shadow_q.adapt, shadow_q.arb}, word, merged);
+      end
+
+      // The manager's write-back wins over a software write of the same field
+      for (int unsigned ch = 0; ch < NumChains; ch++) begin
+        if (lut_bank_writeback[ch]) shadow_q.chain[ch].dpd.lut_bank <= lut_bank_sel[ch];
+      end
     end
   end
 
@@ -381,42 +430,34 @@ module mtp_cfg
     end
   end
 
-  // Import tracking and bank validity
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pulse_valid_q <= '0;
-      lut_valid_q   <= '0;
-      imp_busy_q    <= 1'b0;
-      imp_target_q  <= ImportPulse;
-      imp_chain_q   <= '0;
-      imp_bank_q    <= 1'b0;
-      imp_reason_q  <= ImportAccepted;
-      imp_refused_q <= 1'b0;
-    end else begin
-      if (access && import_write) imp_reason_q <= import_result;
-
-      if (access && import_write && (import_result != ImportAccepted)) begin
-        imp_refused_q <= 1'b1;
-      end else if (do_write && in_command && (word == WordImpStatus) && strb_q[1] && wdata_q[8]) begin
-        imp_refused_q <= 1'b0;
-      end
-
-      if (import_accept) begin
-        imp_busy_q   <= 1'b1;
-        imp_target_q <= import_target;
-        imp_chain_q  <= import_chain;
-        imp_bank_q   <= import_bank;
-        if (import_target == ImportPulse) pulse_valid_q[import_chain][import_bank] <= 1'b0;
-        if (import_target == ImportLut) lut_valid_q[import_chain][import_bank] <= 1'b0;
-      end else if (imp_busy_q && (cmd_status.imp_done || cmd_status.imp_error)) begin
-        imp_busy_q <= 1'b0;
-        if (cmd_status.imp_done && !cmd_status.imp_error) begin
-          if (imp_target_q == ImportPulse) pulse_valid_q[imp_chain_q][imp_bank_q] <= 1'b1;
-          if (imp_target_q == ImportLut) lut_valid_q[imp_chain_q][imp_bank_q] <= 1'b1;
-        end
-      end
-    end
-  end
+  mtp_cfg_banks #(
+      .NumChains(NumChains)
+  ) u_banks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .bank_use(bank_use),
+      .pending_adapt(pending_adapt),
+      .import_write(access && import_write),
+      .import_target(import_target),
+      .import_chain(import_chain),
+      .import_bank(import_bank),
+      .refused_clear(do_write && in_command && (word == WordImpStatus) && strb_q[1] && wdata_q[8]),
+      .import_result(import_result),
+      .import_accept(import_accept),
+      .imp_done(cmd_status.imp_done),
+      .imp_error(cmd_status.imp_error),
+      .lut_bank_own(lut_bank_own),
+      .job_busy(job_busy),
+      .job_chain(job_chain),
+      .lut_write_begin(lut_write_begin),
+      .lut_write_end(lut_write_end),
+      .imp_busy(imp_busy),
+      .imp_reason(imp_reason),
+      .imp_refused(imp_refused),
+      .pulse_valid(pulse_valid),
+      .lut_valid(lut_valid)
+  );
 
   // Host addresses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -467,7 +508,12 @@ module mtp_cfg
     end
   end
 
-  assign cmd = cmd_q;
+  // Capture starts of the scheduler and of software share the observation path
+  always_comb begin
+    cmd = cmd_q;
+    cmd.cap_start = sched_cap_start;
+    cmd.cap_chain = sched_cap_chain;
+  end
 
   // PA fault clear pulses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -513,18 +559,111 @@ module mtp_cfg
   mtp_cfg_commit #(
       .NumChains(NumChains)
   ) u_commit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .take        (take),
-      .snapshot    (shadow_q),
-      .cfg         (cfg),
-      .strobe      (strobe),
-      .marker      (marker),
-      .pending     (commit_pending),
-      .busy        (commit_busy),
-      .strobe_count(strobe_count),
-      .stamp       (commit_stamp),
-      .bank_use    (bank_use)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .take          (take),
+      .snapshot      (shadow_q),
+      .cfg           (cfg),
+      .strobe        (strobe),
+      .marker        (marker),
+      .pending       (commit_pending),
+      .busy          (commit_busy),
+      .strobe_count  (strobe_count),
+      .stamp         (commit_stamp),
+      .lut_owned     (lut_owned),
+      .lut_owned_bank(lut_owned_bank),
+      .lut_writeback (lut_writeback),
+      .bank_use      (bank_use),
+      .tx_change     (tx_change_all),
+      .pending_adapt (pending_adapt)
+  );
+
+  // Manager ports widened to every chain of the struct
+  always_comb begin
+    lut_owned      = '0;
+    lut_owned_bank = '0;
+    lut_writeback  = '0;
+    for (int unsigned ch = 0; ch < NumChains; ch++) begin
+      lut_owned[ch]      = lut_bank_own[ch];
+      lut_owned_bank[ch] = lut_bank_sel[ch];
+      lut_writeback[ch]  = lut_bank_writeback[ch];
+      frozen[ch]         = coef_status[ch].frozen;
+      hold[ch]           = coef_status[ch].hold;
+      pa_fault[ch]       = pa_status[ch][0];
+    end
+  end
+
+  assign tx_change = tx_change_all[NumChains-1:0];
+
+  mtp_cfg_adapt #(
+      .NumChains(NumChains)
+  ) u_adapt (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .chain_select      (aligned && (addr_q[15:10] == RegionChain) && chain_mapped(block_chain)),
+      .shared_select     (aligned && (region == RegionShadow)),
+      .word              (word),
+      .chain             (block_chain),
+      .write             (do_write),
+      .trigger           (trigger),
+      .merged            (merged),
+      .hit               (adapt_hit),
+      .read_only         (adapt_read_only),
+      .read_value        (adapt_read),
+      .coef_status       (coef_status),
+      .job_busy          (job_busy),
+      .job_chain         (job_chain),
+      .job_step          (job_step),
+      .job_end_valid     (job_end_valid),
+      .job_end           (job_end),
+      .coef_rd_chain     (coef_rd_chain),
+      .coef_rd_set       (coef_rd_set),
+      .coef_rd_index     (coef_rd_index),
+      .coef_rd_data      (coef_rd_data),
+      .align_result_valid(align_result_valid),
+      .align_result      (align_result),
+      .nmse_done         (nmse_done),
+      .nmse_result       (nmse_result),
+      .queued            (sched_queued),
+      .cycles            (sched_cycles),
+      .job_request       (job_request),
+      .job_request_chain (job_request_chain),
+      .unfreeze          (unfreeze),
+      .job_done          (job_done),
+      .job_reject        (job_reject),
+      .freeze_set        (freeze_set)
+  );
+
+  mtp_cfg_sched #(
+      .NumChains(NumChains)
+  ) u_sched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .eff_len          (eff_len),
+      .job_request      (job_request),
+      .job_request_chain(job_request_chain),
+      .sw_cap_access    (trigger && in_command && (word == WordCapStart)),
+      .sw_cap_start     (cmd_q.cap_start),
+      .sw_cap_chain     (cmd_q.cap_chain),
+      .frozen           (frozen),
+      .hold             (hold),
+      .pa_fault         (pa_fault),
+      .cap_start        (sched_cap_start),
+      .cap_chain        (sched_cap_chain),
+      .cap_busy         (cmd_status.cap_busy),
+      .cap_done         (cmd_status.cap_done),
+      .cap_fail         (cmd_status.cap_fail),
+      .cap_slot         (cmd_status.cap_slot),
+      .slot_free        (cmd_status.slot_free),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job              (job),
+      .job_end_valid    (job_end_valid),
+      .job_end_chain    (job_end_chain),
+      .adapt_enable     (adapt_enable),
+      .queued           (sched_queued),
+      .cycles           (sched_cycles)
   );
 
   mtp_cfg_events #(
@@ -540,6 +679,9 @@ module mtp_cfg
       .imp_done        (cmd_status.imp_done),
       .imp_error       (cmd_status.imp_error),
       .pa_fault_set    (pa_fault_set),
+      .job_done        (job_done),
+      .job_reject      (job_reject),
+      .freeze_set      (freeze_set),
       .clear           (trigger && in_event),
       .clear_chain     (event_chain),
       .clear_index     (event_index),
@@ -574,22 +716,7 @@ module mtp_cfg
       !(cmd.cap_start || cmd.slot_release || cmd.exp_start || cmd.imp_start));
 
   a_import_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd.imp_start |-> imp_busy_q);
-
-  // A bank being imported is never read by the committed or pending configuration
-  for (genvar ch = 0; ch < NumChains; ch++) begin : g_bank_check
-    a_pulse_not_in_use :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (imp_busy_q && (imp_target_q == ImportPulse) && (imp_chain_q == ch)) |->
-        !(cfg.chain[ch].enable && (cfg.chain[ch].cfr.stages != '0) &&
-          (cfg.chain[ch].cfr.pulse_bank == imp_bank_q)));
-
-    a_lut_not_in_use :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (imp_busy_q && (imp_target_q == ImportLut) && (imp_chain_q == ch)) |->
-        !(cfg.chain[ch].enable && !cfg.chain[ch].dpd.bypass &&
-          (cfg.chain[ch].dpd.lut_bank == imp_bank_q)));
-  end
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.imp_start |-> imp_busy);
 `endif
 
 endmodule

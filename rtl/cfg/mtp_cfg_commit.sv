@@ -2,6 +2,8 @@
 // counter numbers the strobes. An accepted commit parks the shadow snapshot in the
 // pending struct, which moves into cfg on the next strobe with no marker in flight.
 // That strobe carries the marker, which then stays in flight for LatTotal + 8 clocks.
+// The coefficient manager may write a chain's LUT bank back into cfg and the pending
+// struct at any time, which is the only change of cfg away from a marker.
 module mtp_cfg_commit
   import mtp_pkg::*;
 #(
@@ -13,27 +15,34 @@ module mtp_cfg_commit
     input logic     take,
     input mtp_cfg_t snapshot,
 
-    output mtp_cfg_t             cfg,
-    output logic                 strobe,
-    output logic                 marker,
-    output logic                 pending,
-    output logic                 busy,
-    output logic          [31:0] strobe_count,
-    output logic          [31:0] stamp,
-    output mtp_bank_use_t        bank_use
+    // LUT bank driven and written back by the coefficient manager
+    input logic [MaxChains-1:0] lut_owned,
+    input logic [MaxChains-1:0] lut_owned_bank,
+    input logic [MaxChains-1:0] lut_writeback,
+
+    output mtp_cfg_t                      cfg,
+    output logic                          strobe,
+    output logic                          marker,
+    output logic                          pending,
+    output logic                          busy,
+    output logic          [         31:0] strobe_count,
+    output logic          [         31:0] stamp,
+    output mtp_bank_use_t                 bank_use,
+    output logic          [MaxChains-1:0] tx_change,
+    output logic          [MaxChains-1:0] pending_adapt
 );
 
   localparam int unsigned StrobePeriod = 3;
-  localparam int unsigned PhaseW = 2;
-  localparam logic [PhaseW-1:0] PhaseStrobe = '0;
-  localparam logic [PhaseW-1:0] PhaseLast = PhaseW'(StrobePeriod - 1);
+  localparam int unsigned StrobePhaseW = 2;
+  localparam logic [StrobePhaseW-1:0] PhaseStrobe = '0;
+  localparam logic [StrobePhaseW-1:0] PhaseLast = StrobePhaseW'(StrobePeriod - 1);
 
   // The launch cycle counts, so a marker keeps the counter busy for LatTotal + 9 clocks
   localparam int unsigned FlightClocks = LatTotal + 9;
   localparam int unsigned FlightW = $clog2(FlightClocks + 1);
   localparam logic [FlightW-1:0] FlightLast = FlightW'(1'b1);
 
-  logic [PhaseW-1:0] phase_q;
+  logic [StrobePhaseW-1:0] phase_q;
   logic [31:0] strobe_count_q;
   logic [31:0] stamp_q;
   logic [FlightW-1:0] flight_q;
@@ -44,6 +53,25 @@ module mtp_cfg_commit
   logic [MaxChains-1:0] draining_pulse_q;
   logic [MaxChains-1:0] draining_lut_q;
   logic launch;
+  logic [MaxChains-1:0] tx_change_q;
+
+  // Settings whose change invalidates a chain's adaptation
+  typedef struct packed {
+    mtp_carrier_cfg_t [CarriersPerChain-1:0] carrier;
+    mtp_cfr_cfg_t                            cfr;
+    logic [GainW-1:0]                        out_gain;
+  } tx_settings_t;
+
+  // Only the carrier, CFR and output gain fields are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tx_settings_t tx_settings(mtp_chain_cfg_t chain);
+    tx_settings_t settings;
+    settings.carrier  = chain.carrier;
+    settings.cfr      = chain.cfr;
+    settings.out_gain = chain.out.gain;
+    return settings;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Strobe phase and count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,7 +89,13 @@ module mtp_cfg_commit
 
   // Pending struct, contents without reset
   always_ff @(posedge clk) begin
-    if (take) pending_cfg_q <= snapshot;
+    if (take) begin
+      pending_cfg_q <= snapshot;
+    end else begin
+      for (int unsigned ch = 0; ch < NumChains; ch++) begin
+        if (lut_writeback[ch]) pending_cfg_q.chain[ch].dpd.lut_bank <= lut_owned_bank[ch];
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -83,8 +117,13 @@ module mtp_cfg_commit
       stamp_q          <= '0;
       draining_pulse_q <= '0;
       draining_lut_q   <= '0;
+      tx_change_q      <= '0;
     end else begin
       marker_q <= launch;
+      for (int unsigned ch = 0; ch < MaxChains; ch++) begin
+        tx_change_q[ch] <= launch && (ch < NumChains) &&
+            (tx_settings(pending_cfg_q.chain[ch]) != tx_settings(cfg_q.chain[ch]));
+      end
       if (launch) begin
         cfg_q    <= pending_cfg_q;
         flight_q <= FlightW'(FlightClocks);
@@ -95,6 +134,11 @@ module mtp_cfg_commit
         end
       end else if (flight_q != '0) begin
         flight_q <= flight_q - 1'b1;
+      end
+
+      // A write-back wins over a launch in the same clock, which carries the stale bank
+      for (int unsigned ch = 0; ch < NumChains; ch++) begin
+        if (lut_writeback[ch]) cfg_q.chain[ch].dpd.lut_bank <= lut_owned_bank[ch];
       end
     end
   end
@@ -109,7 +153,8 @@ module mtp_cfg_commit
             (pending_q && (pending_cfg_q.chain[ch].cfr.pulse_bank == 1'(b)));
         bank_use.lut_selected[ch][b] =
             (cfg_q.chain[ch].dpd.lut_bank == 1'(b)) ||
-            (pending_q && (pending_cfg_q.chain[ch].dpd.lut_bank == 1'(b)));
+            (pending_q && (pending_cfg_q.chain[ch].dpd.lut_bank == 1'(b))) ||
+            (lut_owned[ch] && (lut_owned_bank[ch] == 1'(b)));
         bank_use.pulse_draining[ch][b] = busy && (draining_pulse_q[ch] == 1'(b));
         bank_use.lut_draining[ch][b] = busy && (draining_lut_q[ch] == 1'(b));
       end
@@ -123,6 +168,14 @@ module mtp_cfg_commit
   assign busy = (flight_q != '0);
   assign strobe_count = strobe_count_q;
   assign stamp = stamp_q;
+  assign tx_change = tx_change_q;
+
+  always_comb begin
+    pending_adapt = '0;
+    for (int unsigned ch = 0; ch < NumChains; ch++) begin
+      pending_adapt[ch] = pending_q && pending_cfg_q.chain[ch].adapt.enable;
+    end
+  end
 
 `ifndef SYNTHESIS
   a_phase_range :
@@ -135,7 +188,14 @@ module mtp_cfg_commit
   assert property (@(posedge clk) disable iff (!rst_n) marker |-> $past(flight_q <= FlightLast));
 
   a_cfg_changes_on_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) !marker |-> $stable(cfg));
+  assert property (@(posedge clk) disable iff (!rst_n) !marker && !$past(
+      |lut_writeback
+  ) |-> $stable(
+      cfg
+  ));
+
+  a_tx_change_on_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) (|tx_change) |-> marker);
 
   a_take_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !pending_q);

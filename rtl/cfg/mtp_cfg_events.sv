@@ -19,6 +19,9 @@ module mtp_cfg_events
     input logic                       imp_done,
     input logic                       imp_error,
     input logic       [MaxChains-1:0] pa_fault_set,
+    input logic                       job_done,
+    input logic                       job_reject,
+    input logic       [MaxChains-1:0] freeze_set,
 
     // Counter clear, one chain and counter per write
     input logic                       clear,
@@ -118,7 +121,10 @@ module mtp_cfg_events
     raw_set[IrqImpError] = imp_error;
     for (int unsigned ch = 0; ch < NumChains; ch++) begin
       raw_set[IrqPaFault+ch] = pa_fault_set[ch];
+      raw_set[IrqFreeze+ch]  = freeze_set[ch];
     end
+    raw_set[IrqJobDone]   = job_done;
+    raw_set[IrqJobReject] = job_reject;
   end
 
   always_comb begin

@@ -88,6 +88,11 @@ package mtp_cfg_reg_pkg;
   localparam word_idx_t WordChAdaptCtrl = 6'h20;
   localparam word_idx_t WordChAdaptInterval = 6'h21;
   localparam word_idx_t WordChAdaptOrder = 6'h22;
+  localparam word_idx_t WordChAdaptStatus = 6'h23;
+  localparam word_idx_t WordChAdaptCount = 6'h24;
+  localparam word_idx_t WordChAdaptRejects = 6'h25;
+  localparam word_idx_t WordChAdaptNmse = 6'h26;
+  localparam word_idx_t WordChAdaptBaseline = 6'h27;
 
   // Global shadow registers, word index in RegionShadow
   localparam word_idx_t WordObsSettle = 6'h00;
@@ -102,10 +107,22 @@ package mtp_cfg_reg_pkg;
   localparam word_idx_t WordAdaptPivotThreshold = 6'h12;
   localparam word_idx_t WordAdaptLambda = 6'h13;
   localparam word_idx_t WordAdaptNoisePower = 6'h14;
+  localparam word_idx_t WordAdaptJob = 6'h15;
+  localparam word_idx_t WordAdaptUnfreeze = 6'h16;
+  localparam word_idx_t WordAdaptStatus = 6'h17;
+  localparam word_idx_t WordAdaptCycles = 6'h18;
+  localparam word_idx_t WordAlignLag = 6'h19;
+  localparam word_idx_t WordAlignPhase = 6'h1a;
+  localparam word_idx_t WordAlignConf = 6'h1b;
+  localparam word_idx_t WordAlignGainRe = 6'h1c;
+  localparam word_idx_t WordAlignGainIm = 6'h1d;
+  localparam word_idx_t WordAdaptCoefSel = 6'h1e;
+  localparam word_idx_t WordAdaptCoefRe = 6'h1f;
   localparam word_idx_t WordArbWindow = 6'h20;
   localparam word_idx_t WordArbBudget0 = 6'h21;
   localparam word_idx_t WordArbBudget3 = 6'h24;
   localparam word_idx_t WordArbWeight = 6'h25;
+  localparam word_idx_t WordAdaptCoefIm = 6'h30;
 
   // Interrupt sources
   localparam int unsigned IrqUnderflow = 0;
@@ -116,7 +133,10 @@ package mtp_cfg_reg_pkg;
   localparam int unsigned IrqImpDone = IrqCapDone + 4;
   localparam int unsigned IrqImpError = IrqCapDone + 5;
   localparam int unsigned IrqPaFault = IrqCapDone + 6;
-  localparam int unsigned IrqSources = IrqPaFault + MaxChains;
+  localparam int unsigned IrqJobDone = IrqPaFault + MaxChains;
+  localparam int unsigned IrqJobReject = IrqJobDone + 1;
+  localparam int unsigned IrqFreeze = IrqJobReject + 1;
+  localparam int unsigned IrqSources = IrqFreeze + MaxChains;
 
   // Commit and import results
   typedef enum logic [2:0] {

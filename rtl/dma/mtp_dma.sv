@@ -73,7 +73,11 @@ module mtp_dma
     // Pulse write port
     output logic          [NumChains-1:0] pulse_wr_valid,
     input  logic          [NumChains-1:0] pulse_wr_ready,
-    output mtp_pulse_wr_t                 pulse_wr
+    output mtp_pulse_wr_t                 pulse_wr,
+    // Coefficient write port
+    output logic                          coef_wr_valid,
+    input  logic                          coef_wr_ready,
+    output mtp_coef_wr_t                  coef_wr
 );
 
   localparam logic [3:0] AxiCache = 4'b0011;
@@ -161,7 +165,10 @@ module mtp_dma
       .lut_wr        (lut_wr),
       .pulse_wr_valid(pulse_wr_valid),
       .pulse_wr_ready(pulse_wr_ready),
-      .pulse_wr      (pulse_wr)
+      .pulse_wr      (pulse_wr),
+      .coef_wr_valid (coef_wr_valid),
+      .coef_wr_ready (coef_wr_ready),
+      .coef_wr       (coef_wr)
   );
 
   assign m_axi_arid = ar.id;

@@ -1,9 +1,10 @@
-// Import engine: reads a 2,048-byte LUT table or a 1,024-byte pulse table over
-// AR and R into one chain's LUT or pulse bank. R beats land in a four-beat
-// buffer that sets rready. A LUT beat is split into four entries that leave on
-// the LUT write port one per clock, and two pulse beats are joined into one row
-// for the pulse write port. A read error stops the writes and drains the
-// outstanding bursts before imp_error.
+// Import engine: reads a 2,048-byte LUT table, a 1,024-byte pulse table or a
+// 192-byte coefficient set over AR and R into one chain's LUT bank, pulse bank or
+// coefficient store. R beats land in a four-beat buffer that sets rready. A LUT
+// beat is split into four entries and a coefficient beat into two, which leave on
+// their write port one per clock, and two pulse beats are joined into one row for
+// the pulse write port. A read error stops the writes and drains the outstanding
+// bursts before imp_error.
 module mtp_dma_import
   import mtp_pkg::*;
 #(
@@ -37,7 +38,11 @@ module mtp_dma_import
     // Pulse write port
     output logic               [NumChains-1:0] pulse_wr_valid,
     input  logic               [NumChains-1:0] pulse_wr_ready,
-    output mtp_pulse_wr_t                      pulse_wr
+    output mtp_pulse_wr_t                      pulse_wr,
+    // Coefficient write port
+    output logic                               coef_wr_valid,
+    input  logic                               coef_wr_ready,
+    output mtp_coef_wr_t                       coef_wr
 );
 
   localparam logic [AxiIdW-1:0] ImportId = AxiIdW'(1);
@@ -57,6 +62,10 @@ module mtp_dma_import
   localparam int unsigned IssuedW = $clog2(MaxIssued + 1);
   localparam int unsigned BufferBeats = 4;
   localparam int unsigned BufferCountW = $clog2(BufferBeats + 1);
+  localparam int unsigned CoefW = 2 * FpW;
+  localparam int unsigned CoefsPerBeat = AxiDataW / CoefW;
+  localparam int unsigned CoefBeats = MaxCoefs / CoefsPerBeat;
+  localparam int unsigned CoefCountW = $clog2(MaxCoefs + 1);
 
   typedef enum logic [1:0] {
     Idle,
@@ -66,6 +75,7 @@ module mtp_dma_import
 
   state_e state_q;
   logic pulse_target_q;
+  logic coef_target_q;
   logic [ChainIdxW-1:0] chain_q;
   logic bank_q;
   logic done_q;
@@ -109,17 +119,27 @@ module mtp_dma_import
   logic lut_load;
   logic [LaneW-1:0] lane;
   logic table_loaded;
+  logic coef_valid_q;
+  mtp_coef_wr_t coef_q;
+  logic [CoefCountW-1:0] coef_count_q;
+  logic coef_ready;
+  logic coef_taken;
+  logic coef_load;
+  logic coef_lane;
+  logic coefs_loaded;
+  logic [BeatsW-1:0] start_beats;
   logic finish_run;
   logic finish_drain;
 
   // Start
   assign accept = start && state_q == Idle &&
-      (start_target == ImportLut || start_target == ImportPulse) && 32'(start_chain) < NumChains;
+      (start_target inside {ImportLut, ImportPulse, ImportCoef}) && 32'(start_chain) < NumChains;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= Idle;
       pulse_target_q <= 1'b0;
+      coef_target_q <= 1'b0;
       chain_q <= '0;
       bank_q <= 1'b0;
       done_q <= 1'b0;
@@ -132,6 +152,7 @@ module mtp_dma_import
           if (accept) begin
             state_q <= Run;
             pulse_target_q <= start_target == ImportPulse;
+            coef_target_q <= start_target == ImportCoef;
             chain_q <= start_chain;
             bank_q <= start_bank;
           end else if (start) begin
@@ -161,6 +182,14 @@ module mtp_dma_import
   assign error = error_q;
 
   // AR bursts
+  always_comb begin
+    case (start_target)
+      ImportPulse: start_beats = BeatsW'(PulseBeats);
+      ImportCoef: start_beats = BeatsW'(CoefBeats);
+      default: start_beats = BeatsW'(TableBeats);
+    endcase
+  end
+
   mtp_dma_burst #(
       .BeatsW(BeatsW)
   ) u_burst (
@@ -168,7 +197,7 @@ module mtp_dma_import
       .rst_n      (rst_n),
       .start      (accept),
       .start_addr (start_addr),
-      .start_beats(start_target == ImportPulse ? BeatsW'(PulseBeats) : BeatsW'(TableBeats)),
+      .start_beats(start_beats),
       .take       (ar_load),
       .valid      (burst_valid),
       .addr       (burst_addr),
@@ -237,10 +266,10 @@ module mtp_dma_import
   assign lut_taken = !lut_valid_q || lut_ready;
   assign lane = entry_q[LaneW-1:0];
   assign table_loaded = entry_q[EntryIdxW];
-  assign lut_load = state_q == Run && !pulse_target_q && !r_error && beat_valid && !table_loaded &&
-      lut_taken;
+  assign lut_load = state_q == Run && !pulse_target_q && !coef_target_q && !r_error &&
+      beat_valid && !table_loaded && lut_taken;
   assign beat_pop = (lut_load && lane == LaneW'(EntriesPerBeat - 1)) || low_load || pulse_load ||
-      (state_q == Drain && beat_valid);
+      (coef_load && coef_lane) || (state_q == Drain && beat_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,6 +308,44 @@ module mtp_dma_import
     end
   end
   assign lut_wr = lut_q;
+
+  // Coefficient writes, entry 2i from bits 63:0 of beat i
+  assign coef_taken = !coef_valid_q || coef_ready;
+  assign coef_lane = coef_count_q[0];
+  assign coefs_loaded = coef_count_q == CoefCountW'(MaxCoefs);
+  assign coef_load = state_q == Run && coef_target_q && !r_error && beat_valid && !coefs_loaded &&
+      coef_taken;
+  assign coef_ready = coef_wr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_valid_q <= 1'b0;
+      coef_count_q <= '0;
+    end else begin
+      if (coef_load) begin
+        coef_valid_q <= 1'b1;
+      end else if (coef_ready) begin
+        coef_valid_q <= 1'b0;
+      end
+
+      if (accept) begin
+        coef_count_q <= '0;
+      end else if (coef_load) begin
+        coef_count_q <= coef_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (coef_load) begin
+      coef_q.chain <= chain_q;
+      coef_q.index <= coef_count_q;
+      coef_q.value <= coef_lane ? beat[CoefW+:CoefW] : beat[CoefW-1:0];
+    end
+  end
+
+  assign coef_wr_valid = coef_valid_q;
+  assign coef_wr = coef_q;
 
   // Pulse rows, low half first
   assign pulse_taken = !pulse_valid_q || pulse_ready;
@@ -329,8 +396,14 @@ module mtp_dma_import
   assign pulse_wr = pulse_row_q;
 
   // Ends
-  assign finish_run = pulse_target_q ? pulse_loaded && pulse_taken : table_loaded && lut_taken;
-  assign finish_drain = !ar_valid_q && issued_q == '0 && !beat_valid && lut_taken && pulse_taken;
+  always_comb begin
+    if (pulse_target_q) finish_run = pulse_loaded && pulse_taken;
+    else if (coef_target_q) finish_run = coefs_loaded && coef_taken;
+    else finish_run = table_loaded && lut_taken;
+  end
+
+  assign finish_drain = !ar_valid_q && issued_q == '0 && !beat_valid && lut_taken && pulse_taken &&
+      coef_taken;
 
 `ifndef SYNTHESIS
   a_ar_stable :
@@ -379,7 +452,15 @@ module mtp_dma_import
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pulse_wr_valid));
 
   a_one_write_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(lut_valid_q && pulse_valid_q));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lut_valid_q, pulse_valid_q, coef_valid_q}
+  ));
+
+  a_coef_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coef_valid_q && !coef_ready |=> coef_valid_q && $stable(
+      coef_wr
+  ));
 
   a_done_all_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -389,7 +470,7 @@ module mtp_dma_import
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == Idle |-> !ar_valid && !r_ready && issued_q == '0 && !lut_valid_q &&
-      !pulse_valid_q);
+      !pulse_valid_q && !coef_valid_q);
 `endif
 
 endmodule

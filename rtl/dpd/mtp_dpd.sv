@@ -3,6 +3,8 @@
 // delayed samples by gains interpolated from their LUTs before a rounded sum.
 // The configuration slice is loaded when the commit marker reaches the
 // actuator and then travels with each pair, so a pair uses one bank throughout.
+// While the coefficient manager owns the bank select, its select replaces the
+// configured bank two clocks later, with no marker.
 module mtp_dpd
   import mtp_pkg::*;
   import mtp_dpd_pkg::*;
@@ -25,6 +27,9 @@ module mtp_dpd
     /* verilator lint_off UNUSEDSIGNAL */
     input  mtp_lut_wr_t          lut_wr,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Left open, the bank select is the configured one
+    input  logic                 lut_bank_own = 1'b0,
+    input  logic                 lut_bank_sel = 1'b0,
     output logic                 hb_sat_event,
     output logic           [1:0] dpd_sat_event
 );
@@ -80,7 +85,32 @@ module mtp_dpd
   mtp_dpd_cfg_t cfg_q;
   mtp_dpd_cfg_t cfg_now;
 
-  assign cfg_now = hb_pair.marker ? chain_cfg.dpd : cfg_q;
+  logic own_q;
+  logic own_bank_q;
+  logic own_early_q;
+  logic own_bank_early_q;
+
+  // The owned select passes two registers, so a pair that carries a newly selected
+  // bank enters at least two clocks after the manager's last write to that bank
+  // has landed, as the write hazard rule below requires
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_early_q      <= 1'b0;
+      own_bank_early_q <= 1'b0;
+      own_q            <= 1'b0;
+      own_bank_q       <= 1'b0;
+    end else begin
+      own_early_q      <= lut_bank_own;
+      own_bank_early_q <= lut_bank_sel;
+      own_q            <= own_early_q;
+      own_bank_q       <= own_bank_early_q;
+    end
+  end
+
+  always_comb begin
+    cfg_now = hb_pair.marker ? chain_cfg.dpd : cfg_q;
+    if (own_q) cfg_now.lut_bank = own_bank_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,6 +236,15 @@ module mtp_dpd
     bank_busy[cfg_q.lut_bank] = 1'b1;
     if (marker_pending) begin
       bank_busy[chain_cfg.dpd.lut_bank] = 1'b1;
+    end
+    if (lut_bank_own) begin
+      bank_busy[lut_bank_sel] = 1'b1;
+    end
+    if (own_early_q) begin
+      bank_busy[own_bank_early_q] = 1'b1;
+    end
+    if (own_q) begin
+      bank_busy[own_bank_q] = 1'b1;
     end
     for (int unsigned p = 1; p <= LatDpd; p++) begin
       bank_busy[bank_pipe_q[p]] = 1'b1;

@@ -22,9 +22,9 @@ module mtp_dpd_hb
   localparam int unsigned Rails = 2;
   localparam int unsigned PassTap = 4;
   localparam int unsigned PreW = SampleW + 1;
-  localparam int unsigned AccW = 32;
+  localparam int unsigned HbAccW = 32;
   localparam int unsigned Shift = 15;
-  localparam logic signed [AccW-1:0] RoundBias = 1 << (Shift - 1);
+  localparam logic signed [HbAccW-1:0] RoundBias = 1 << (Shift - 1);
   localparam int unsigned ComputeDepth = 7;
   localparam int unsigned PadDepth = LatHb - ComputeDepth;
   localparam int unsigned WarmClocks = LatHb + Span;
@@ -84,13 +84,13 @@ module mtp_dpd_hb
 
   for (genvar r = 0; r < Rails; r++) begin : g_rail
     logic signed [PreW-1:0] pre_q[Pairs];
-    logic signed [AccW-1:0] product_q[Pairs];
-    logic signed [AccW-1:0] sum01_q;
-    logic signed [AccW-1:0] sum23_q;
-    logic signed [AccW-1:0] sum4_q;
-    logic signed [AccW-1:0] sum0123_q;
-    logic signed [AccW-1:0] sum4_d_q;
-    logic signed [AccW-1:0] total_q;
+    logic signed [HbAccW-1:0] product_q[Pairs];
+    logic signed [HbAccW-1:0] sum01_q;
+    logic signed [HbAccW-1:0] sum23_q;
+    logic signed [HbAccW-1:0] sum4_q;
+    logic signed [HbAccW-1:0] sum0123_q;
+    logic signed [HbAccW-1:0] sum4_d_q;
+    logic signed [HbAccW-1:0] total_q;
     logic signed [SampleW-1:0] out_q;
     logic sat_q;
 
@@ -120,8 +120,8 @@ module mtp_dpd_hb
 
     // Saturate to 16 bits
     always_ff @(posedge clk) begin
-      if (total_q[AccW-1] != total_q[AccW-2]) begin
-        out_q <= total_q[AccW-1] ? 16'sh8000 : 16'sh7fff;
+      if (total_q[HbAccW-1] != total_q[HbAccW-2]) begin
+        out_q <= total_q[HbAccW-1] ? 16'sh8000 : 16'sh7fff;
         sat_q <= 1'b1;
       end else begin
         out_q <= $signed(total_q[Shift+SampleW-1:Shift]);

@@ -20,6 +20,8 @@ module mtp_chain
     input  logic        lut_wr_valid,
     output logic        lut_wr_ready,
     input  mtp_lut_wr_t lut_wr,
+    input  logic        lut_bank_own,
+    input  logic        lut_bank_sel,
 
     output mtp_tx_pair_t ref_pair,
 
@@ -86,6 +88,8 @@ module mtp_chain
       .lut_wr_valid (lut_wr_valid),
       .lut_wr_ready (lut_wr_ready),
       .lut_wr       (lut_wr),
+      .lut_bank_own (lut_bank_own),
+      .lut_bank_sel (lut_bank_sel),
       .hb_sat_event (hb_sat_event),
       .dpd_sat_event(dpd_sat_event)
   );

@@ -95,25 +95,70 @@ module mtp_dfe
     logic [1:0]                  out_sat;
   } chain_events_t;
 
-  chain_events_t [NumChains-1:0]      chain_events;
+  chain_events_t     [NumChains-1:0]      chain_events;
 
   // PA protection
-  logic          [MaxChains-1:0][3:0] pa_status;
-  logic          [MaxChains-1:0]      pa_fault_set;
-  logic          [MaxChains-1:0]      pa_clear;
+  logic              [MaxChains-1:0][3:0] pa_status;
+  logic              [MaxChains-1:0]      pa_fault_set;
+  logic              [MaxChains-1:0]      pa_clear;
 
   // Pulse rows toward the chains
-  logic          [NumChains-1:0]      pulse_wr_valid;
-  logic          [NumChains-1:0]      pulse_wr_ready;
-  mtp_pulse_wr_t                      pulse_wr;
+  logic              [NumChains-1:0]      pulse_wr_valid;
+  logic              [NumChains-1:0]      pulse_wr_ready;
+  mtp_pulse_wr_t                          pulse_wr;
 
   // LUT writes toward the chains
-  logic          [NumChains-1:0]      lut_wr_valid;
-  logic          [NumChains-1:0]      lut_wr_ready;
-  mtp_lut_wr_t                        lut_wr;
+  logic              [NumChains-1:0]      lut_wr_valid;
+  logic              [NumChains-1:0]      lut_wr_ready;
+  mtp_lut_wr_t                            lut_wr;
+  logic              [NumChains-1:0]      import_lut_valid;
+  logic              [NumChains-1:0]      import_lut_ready;
+  mtp_lut_wr_t                            import_lut;
+
+  // Capture length in force
+  logic              [  CapLenW-1:0]      eff_len;
+
+  // Coefficient manager
+  logic                                   job_valid;
+  logic                                   job_ready;
+  mtp_job_t                               job;
+  logic                                   job_end_valid;
+  logic              [ChainIdxW-1:0]      job_end_chain;
+  mtp_job_end_e                           job_end;
+  mtp_cause_e                             job_end_cause;
+  logic                                   job_busy;
+  logic              [ChainIdxW-1:0]      job_chain;
+  mtp_job_step_e                          job_step;
+  mtp_coef_status_t  [NumChains-1:0]      coef_status;
+  logic              [ChainIdxW-1:0]      coef_rd_chain;
+  logic                                   coef_rd_set;
+  logic              [ CoefIdxW-1:0]      coef_rd_index;
+  mtp_cfp_t                               coef_rd_data;
+  logic                                   coef_wr_valid;
+  logic                                   coef_wr_ready;
+  mtp_coef_wr_t                           coef_wr;
+  logic                                   manager_lut_valid;
+  logic                                   manager_lut_ready;
+  mtp_lut_wr_t                            manager_lut;
+  logic              [NumChains-1:0]      lut_bank_own;
+  logic              [NumChains-1:0]      lut_bank_sel;
+  logic              [NumChains-1:0]      lut_bank_writeback;
+  logic              [NumChains-1:0][1:0] lut_write_begin;
+  logic              [NumChains-1:0][1:0] lut_write_end;
+  logic                                   manager_release_valid;
+  logic              [ CapSlotW-1:0]      manager_release_slot;
+  logic              [NumChains-1:0]      adapt_enable;
+  logic              [NumChains-1:0]      tx_change;
+  logic              [NumChains-1:0]      unfreeze;
+
+  // Alignment and engine results
+  logic                                   align_result_valid;
+  mtp_align_result_t                      align_result;
+  logic                                   nmse_done;
+  mtp_nmse_result_t                       nmse_result;
 
   // Reset release
-  logic                               rst_sync_n;
+  logic                                   rst_sync_n;
 
   mtp_rst_sync u_rst_sync (
       .clk      (clk),
@@ -133,29 +178,56 @@ module mtp_dfe
   mtp_cfg #(
       .NumChains(NumChains)
   ) u_cfg (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .paddr       (paddr),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .pprot       (pprot),
-      .pready      (pready),
-      .prdata      (prdata),
-      .pslverr     (pslverr),
-      .cfg         (cfg),
-      .strobe      (strobe),
-      .marker      (marker),
-      .events      (events),
-      .cmd         (cmd),
-      .cmd_status  (cmd_status),
-      .bank_use    (bank_use),
-      .pa_status   (pa_status),
-      .pa_fault_set(pa_fault_set),
-      .pa_clear    (pa_clear),
-      .irq         (irq)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .pready            (pready),
+      .prdata            (prdata),
+      .pslverr           (pslverr),
+      .cfg               (cfg),
+      .strobe            (strobe),
+      .marker            (marker),
+      .events            (events),
+      .cmd               (cmd),
+      .cmd_status        (cmd_status),
+      .bank_use          (bank_use),
+      .pa_status         (pa_status),
+      .pa_fault_set      (pa_fault_set),
+      .pa_clear          (pa_clear),
+      .irq               (irq),
+      .eff_len           (eff_len),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job               (job),
+      .job_end_valid     (job_end_valid),
+      .job_end_chain     (job_end_chain),
+      .job_end           (job_end),
+      .job_busy          (job_busy),
+      .job_chain         (job_chain),
+      .job_step          (job_step),
+      .coef_status       (coef_status),
+      .coef_rd_chain     (coef_rd_chain),
+      .coef_rd_set       (coef_rd_set),
+      .coef_rd_index     (coef_rd_index),
+      .coef_rd_data      (coef_rd_data),
+      .align_result_valid(align_result_valid),
+      .align_result      (align_result),
+      .nmse_done         (nmse_done),
+      .nmse_result       (nmse_result),
+      .adapt_enable      (adapt_enable),
+      .tx_change         (tx_change),
+      .unfreeze          (unfreeze),
+      .lut_bank_own      (lut_bank_own),
+      .lut_bank_sel      (lut_bank_sel),
+      .lut_bank_writeback(lut_bank_writeback),
+      .lut_write_begin   (lut_write_begin),
+      .lut_write_end     (lut_write_end)
   );
 
   // Transmit chains
@@ -190,6 +262,8 @@ module mtp_dfe
         .lut_wr_valid   (lut_wr_valid[c]),
         .lut_wr_ready   (lut_wr_ready[c]),
         .lut_wr         (lut_wr),
+        .lut_bank_own   (lut_bank_own[c]),
+        .lut_bank_sel   (lut_bank_sel[c]),
         .ref_pair       (ref_pairs[c]),
         .dac_data       (dac_data[c]),
         .dac_valid      (dac_valid[c]),
@@ -222,7 +296,6 @@ module mtp_dfe
   logic                         cap_end_valid;
   logic         [ CapSlotW-1:0] cap_end_slot;
   logic                         cap_end_keep;
-  logic         [  CapLenW-1:0] eff_len;
   logic         [ CapSlots-1:0] slot_free;
 
   mtp_obs #(
@@ -261,6 +334,39 @@ module mtp_dfe
       .cap_fb_power  (cmd_status.cap_fb_power),
       .cap_flat      (cmd_status.cap_flat)
   );
+
+  // Slot releases of software and of the coefficient manager. Software releases
+  // come at least two clocks apart, so a manager release that meets one waits a
+  // clock and never meets the next.
+  logic                hold_release_valid;
+  logic [CapSlotW-1:0] hold_release_slot;
+  logic                release_wait_q;
+  logic [CapSlotW-1:0] release_wait_slot_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      release_wait_q      <= 1'b0;
+      release_wait_slot_q <= '0;
+    end else begin
+      release_wait_q <= cmd.slot_release && manager_release_valid;
+      if (cmd.slot_release && manager_release_valid) begin
+        release_wait_slot_q <= manager_release_slot;
+      end
+    end
+  end
+
+  always_comb begin
+    if (cmd.slot_release) begin
+      hold_release_valid = 1'b1;
+      hold_release_slot  = cmd.slot_release_idx;
+    end else if (release_wait_q) begin
+      hold_release_valid = 1'b1;
+      hold_release_slot  = release_wait_slot_q;
+    end else begin
+      hold_release_valid = manager_release_valid;
+      hold_release_slot  = manager_release_slot;
+    end
+  end
 
   // Capture memory and arbiter
   logic                        adapt_req_valid;
@@ -306,8 +412,8 @@ module mtp_dfe
       .cap_end_valid     (cap_end_valid),
       .cap_end_slot      (cap_end_slot),
       .cap_end_keep      (cap_end_keep),
-      .hold_release_valid(cmd.slot_release),
-      .hold_release_slot (cmd.slot_release_idx),
+      .hold_release_valid(hold_release_valid),
+      .hold_release_slot (hold_release_slot),
       .exp_acquire_valid (exp_acquire_valid),
       .exp_acquire_slot  (exp_acquire_slot),
       .exp_acquire_ok    (exp_acquire_ok),
@@ -318,10 +424,6 @@ module mtp_dfe
   );
 
   assign cmd_status.slot_free = slot_free;
-
-  // The adaptation reader is not built yet
-  assign adapt_req_valid = 1'b0;
-  assign adapt_req = '0;
 
   // AXI4 manager: capture export and table import
   mtp_dma #(
@@ -384,9 +486,29 @@ module mtp_dfe
       .pulse_wr_valid   (pulse_wr_valid),
       .pulse_wr_ready   (pulse_wr_ready),
       .pulse_wr         (pulse_wr),
-      .lut_wr_valid     (lut_wr_valid),
-      .lut_wr_ready     (lut_wr_ready),
-      .lut_wr           (lut_wr)
+      .lut_wr_valid     (import_lut_valid),
+      .lut_wr_ready     (import_lut_ready),
+      .lut_wr           (import_lut),
+      .coef_wr_valid    (coef_wr_valid),
+      .coef_wr_ready    (coef_wr_ready),
+      .coef_wr          (coef_wr)
+  );
+
+  // LUT writes of the import and of the coefficient manager
+  mtp_lut_wr_merge #(
+      .NumChains(NumChains)
+  ) u_lut_wr_merge (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .import_valid (import_lut_valid),
+      .import_ready (import_lut_ready),
+      .import_wr    (import_lut),
+      .manager_valid(manager_lut_valid),
+      .manager_ready(manager_lut_ready),
+      .manager_wr   (manager_lut),
+      .lut_wr_valid (lut_wr_valid),
+      .lut_wr_ready (lut_wr_ready),
+      .lut_wr       (lut_wr)
   );
 
   // Chains absent from this build
@@ -395,10 +517,170 @@ module mtp_dfe
     assign pa_fault_set[c] = 1'b0;
   end
 
-  // Inputs of units that have not landed
+  // Time alignment, the adaptation reader of the capture memory
+  logic              align_job_valid;
+  logic              align_job_ready;
+  mtp_job_t          align_job;
+  logic              align_abort;
+  logic              stream_start;
+  logic              stream_valid;
+  logic              stream_ready;
+  mtp_align_stream_t stream;
+  logic              stream_done;
+  logic              align_busy;
+
+  mtp_align u_align (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .lag_range     (cfg.adapt.lag_range),
+      .conf_threshold(cfg.adapt.conf_threshold),
+      .job_valid     (align_job_valid),
+      .job_ready     (align_job_ready),
+      .job           (align_job),
+      .abort         (align_abort),
+      .result_valid  (align_result_valid),
+      .result        (align_result),
+      .stream_start  (stream_start),
+      .stream_valid  (stream_valid),
+      .stream_ready  (stream_ready),
+      .stream        (stream),
+      .stream_done   (stream_done),
+      .req_valid     (adapt_req_valid),
+      .req_ready     (adapt_req_ready),
+      .req           (adapt_req),
+      .rsp_valid     (adapt_rsp_valid),
+      .rsp           (adapt_rsp),
+      .busy          (align_busy)
+  );
+
+  // Adaptation engine
+  logic              nmse_valid;
+  logic              nmse_ready;
+  mtp_align_result_t nmse_req;
+  logic              solve_valid;
+  logic              solve_ready;
+  mtp_solve_req_t    solve_req;
+  logic              solve_done;
+  mtp_solve_result_t solve_result;
+  logic              delta_valid;
+  logic              delta_ready;
+  mtp_delta_t        delta;
+  logic              adapt_abort;
+  logic              adapt_busy;
+
+  mtp_adapt u_adapt (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .noise_power    (cfg.adapt.noise_power),
+      .pivot_threshold(cfg.adapt.pivot_threshold),
+      .lambda         (cfg.adapt.lambda),
+      .nmse_valid     (nmse_valid),
+      .nmse_ready     (nmse_ready),
+      .nmse_req       (nmse_req),
+      .nmse_done      (nmse_done),
+      .nmse_result    (nmse_result),
+      .solve_valid    (solve_valid),
+      .solve_ready    (solve_ready),
+      .solve_req      (solve_req),
+      .stream_start   (stream_start),
+      .stream_valid   (stream_valid),
+      .stream_ready   (stream_ready),
+      .stream         (stream),
+      .stream_done    (stream_done),
+      .delta_valid    (delta_valid),
+      .delta_ready    (delta_ready),
+      .delta          (delta),
+      .solve_done     (solve_done),
+      .solve_result   (solve_result),
+      .abort          (adapt_abort),
+      .busy           (adapt_busy)
+  );
+
+  // Coefficient manager and job controller
+  logic           [NumChains-1:0][7:0] adapt_mu;
+  mtp_basis_cfg_t [NumChains-1:0]      basis;
+  logic           [NumChains-1:0]      lut_bank_cfg;
+  logic           [NumChains-1:0]      pa_fault_latched;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChains; c++) begin
+      adapt_mu[c]         = cfg.chain[c].adapt.mu;
+      basis[c].order      = cfg.chain[c].adapt.order;
+      basis[c].cross_d    = cfg.chain[c].dpd.cross_d;
+      basis[c].cross_e    = cfg.chain[c].dpd.cross_e;
+      lut_bank_cfg[c]     = cfg.chain[c].dpd.lut_bank;
+      pa_fault_latched[c] = pa_status[c][0];
+    end
+  end
+
+  mtp_coef #(
+      .NumChains(NumChains)
+  ) u_coef (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .adapt_enable      (adapt_enable),
+      .mu                (adapt_mu),
+      .basis             (basis),
+      .lut_bank_cfg      (lut_bank_cfg),
+      .tx_change         (tx_change),
+      .pa_fault          (pa_fault_latched),
+      .unfreeze          (unfreeze),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job               (job),
+      .job_end_valid     (job_end_valid),
+      .job_end_chain     (job_end_chain),
+      .job_end           (job_end),
+      .job_end_cause     (job_end_cause),
+      .slot_release_valid(manager_release_valid),
+      .slot_release_slot (manager_release_slot),
+      .job_busy          (job_busy),
+      .job_chain         (job_chain),
+      .job_step          (job_step),
+      .align_job_valid   (align_job_valid),
+      .align_job_ready   (align_job_ready),
+      .align_job         (align_job),
+      .align_abort       (align_abort),
+      .align_result_valid(align_result_valid),
+      .align_result      (align_result),
+      .nmse_valid        (nmse_valid),
+      .nmse_ready        (nmse_ready),
+      .nmse_req          (nmse_req),
+      .nmse_done         (nmse_done),
+      .nmse_result       (nmse_result),
+      .solve_valid       (solve_valid),
+      .solve_ready       (solve_ready),
+      .solve_req         (solve_req),
+      .solve_done        (solve_done),
+      .solve_result      (solve_result),
+      .delta_valid       (delta_valid),
+      .delta_ready       (delta_ready),
+      .delta             (delta),
+      .adapt_abort       (adapt_abort),
+      .lut_wr_valid      (manager_lut_valid),
+      .lut_wr_ready      (manager_lut_ready),
+      .lut_wr            (manager_lut),
+      .lut_bank_own      (lut_bank_own),
+      .lut_bank_sel      (lut_bank_sel),
+      .lut_bank_writeback(lut_bank_writeback),
+      .lut_write_begin   (lut_write_begin),
+      .lut_write_end     (lut_write_end),
+      .coef_wr_valid     (coef_wr_valid),
+      .coef_wr_ready     (coef_wr_ready),
+      .coef_wr           (coef_wr),
+      .coef_rd_chain     (coef_rd_chain),
+      .coef_rd_set       (coef_rd_set),
+      .coef_rd_index     (coef_rd_index),
+      .coef_rd_data      (coef_rd_data),
+      .status            (coef_status)
+  );
+
+  // Outputs that no unit reads in every build: the busy flags, the job end cause
+  // (shown in CH_ADAPT_STATUS through the manager's status), the bank use and the
+  // clears of absent chains
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{adapt_req_ready, adapt_rsp_valid, adapt_rsp, cfg, bank_use, pa_clear};
+  logic unused_status;
+  assign unused_status = ^{align_busy, adapt_busy, job_end_cause, bank_use, pa_clear};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

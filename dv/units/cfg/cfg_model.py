@@ -429,7 +429,18 @@ class CfgModel:
             return IMPORT_IN_FLIGHT
         if target in (TARGET_PULSE, TARGET_LUT) and self.selected(target, chain, bank):
             return IMPORT_SELECTED
+        if target != TARGET_PULSE and self.adapting(chain):
+            return IMPORT_SELECTED
         return 0
+
+    def adapting(self, chain):
+        """Adaptation enabled in the committed or the pending struct."""
+        snaps = [self.committed] + ([self.pending] if self.pending is not None else [])
+        for snap in snaps:
+            words, index = self.chain_words(snap, chain)
+            if self.field(words, "CH_ADAPT_CTRL", "ENABLE", index):
+                return True
+        return False
 
     def write_error(self, addr, data, strb):
         """Error of a write in this cycle, without side effects."""

@@ -18,6 +18,29 @@ from cfg_model import (
 
 CLOCK_PS = 2712
 
+# Inputs from the coefficient manager, alignment and engine, idle in these tests
+ADAPT_INPUTS = [
+    "eff_len",
+    "job_ready",
+    "job_end_valid",
+    "job_end_chain",
+    "job_end",
+    "job_busy",
+    "job_chain",
+    "job_step",
+    "coef_status",
+    "coef_rd_data",
+    "align_result_valid",
+    "align_result",
+    "nmse_done",
+    "nmse_result",
+    "lut_bank_own",
+    "lut_bank_sel",
+    "lut_bank_writeback",
+    "lut_write_begin",
+    "lut_write_end",
+]
+
 STATUS_FIELDS = [
     ("cap_busy", 1),
     ("cap_done", 1),
@@ -133,6 +156,8 @@ class Bench:
         dut.cmd_status.value = 0
         dut.pa_status.value = 0
         dut.pa_fault_set.value = 0
+        for name in ADAPT_INPUTS:
+            getattr(dut, name).value = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
         await self.reset(3)
 
@@ -305,6 +330,9 @@ async def reset_values(dut):
                 want = (want & ~bench.mask("ID", "CHAINS")) | bench.num_chains
             if name == "STROBE_COUNT":
                 continue
+            if name == "ADAPT_COEF_RE":
+                # The bench ties the coefficient store's read data to 0
+                want = 0
             assert value == want, f"{name}[{chain}] reset 0x{value:08x}, header 0x{want:08x}"
 
 
@@ -352,8 +380,8 @@ async def access_types(dut):
             raise AssertionError(f"{name}: no check for access types {kinds}")
 
 
-UNMAPPED = [0x0002, 0x002C, 0x0030, 0x00FC, 0x0140, 0x0200, 0x0428, 0x0800, 0x1004, 0x1090]
-UNMAPPED += [0x10FC, 0x1400, 0x201C, 0x2054, 0x2098, 0x3000, 0xFFFC, 0x1011]
+UNMAPPED = [0x0002, 0x002C, 0x0030, 0x00FC, 0x0140, 0x0200, 0x0428, 0x0800, 0x1004, 0x10A0]
+UNMAPPED += [0x10FC, 0x1400, 0x201C, 0x20C4, 0x2098, 0x3000, 0xFFFC, 0x1011]
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -380,6 +408,8 @@ def chain_setup(bench, rng, chain):
     writes = []
     for name, reg in bench.regs.items():
         if not name.startswith("CH_") or name == "CH_CTRL":
+            continue
+        if all(f["access"] == "RO" for f in reg["fields"].values()):
             continue
         value = rng.getrandbits(32) & sum(f["mask"] for f in reg["fields"].values())
         if name == "CH_CFR_CTRL":

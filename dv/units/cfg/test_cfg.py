@@ -11,3 +11,11 @@ def test_cfg():
 
 def test_cfg_one_chain():
     simrun.run("mtp_cfg", "tb_cfg", SOURCES, "cfg1", parameters={"NumChains": 1})
+
+
+def test_cfg_sched():
+    simrun.run("mtp_cfg", "tb_cfg_sched", SOURCES, "cfg4", parameters={"NumChains": 4})
+
+
+def test_cfg_sched_one_chain():
+    simrun.run("mtp_cfg", "tb_cfg_sched", SOURCES, "cfg1", parameters={"NumChains": 1})

@@ -261,3 +261,26 @@ class PulseSink(LutSink):
         self.held = payload if (valid and not taken) else None
         if taken:
             self.writes.append((cycle, payload, self.since))
+
+
+class CoefSink(LutSink):
+    """Coefficient write port, one for all chains, with random ready, recording accepted writes."""
+
+    def drive(self, dut):
+        self.ready = int(self.rng.random() < self.ready_p)
+        dut.coef_wr_ready.value = self.ready
+
+    def sample(self, dut, cycle):
+        valid = value(dut.coef_wr_valid)
+        payload = None
+        if valid:
+            payload = (value(dut.coef_wr_chain), value(dut.coef_wr_index), value(dut.coef_wr_re),
+                       value(dut.coef_wr_im))
+        if self.held is not None:
+            assert payload == self.held, f"cycle {cycle}: coefficient write dropped or changed before ready"
+        else:
+            self.since = cycle
+        taken = bool(valid and self.ready)
+        self.held = payload if (valid and not taken) else None
+        if taken:
+            self.writes.append((cycle, payload, self.since))

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from axi_sub import DECERR, SLVERR, AxiSubordinate, LutSink, PulseSink, value
+from axi_sub import DECERR, SLVERR, AxiSubordinate, CoefSink, LutSink, PulseSink, value
 
 CLOCK_PS = 2712
 CHAINS = 4
@@ -22,11 +22,14 @@ TABLE_ENTRIES = 512
 TABLE_BEATS = 128
 PULSE_ROWS = 32
 PULSE_BEATS = 64
+COEFS = 24
+COEF_BEATS = 12
 PUSH_GAP = 4
 TARGET_PULSE, TARGET_LUT, TARGET_COEF = 0, 1, 2
 STATUS = ("exp_done", "exp_error", "exp_refused", "imp_done", "imp_error", "exp_release_valid")
 QUIET_IN_RESET = ("m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready",
-                  "m_axi_rready", "exp_req_valid", "lut_wr_valid", "pulse_wr_valid", "exp_busy", "imp_busy",
+                  "m_axi_rready", "exp_req_valid", "lut_wr_valid", "pulse_wr_valid", "coef_wr_valid",
+                  "exp_busy", "imp_busy",
                   "exp_done", "exp_error", "exp_refused", "imp_done", "imp_error")
 
 
@@ -72,6 +75,7 @@ class Bench:
         self.sub = sub
         self.lut = lut
         self.pulse = pulse
+        self.coef = CoefSink(rng, CHAINS)
         self.cycle = 0
         self.in_reset = False
         self.pulses = {name: [] for name in STATUS}
@@ -88,6 +92,7 @@ class Bench:
             self.sub.drive(dut, self.cycle)
             self.lut.drive(dut)
             self.pulse.drive(dut)
+            self.coef.drive(dut)
             await Timer(1, unit="ps")
             if self.in_reset:
                 for name in QUIET_IN_RESET:
@@ -126,6 +131,7 @@ class Bench:
         self.sub.sample(dut, cycle)
         self.lut.sample(dut, cycle)
         self.pulse.sample(dut, cycle)
+        self.coef.sample(dut, cycle)
 
     async def wait_for(self, condition, limit, what):
         for _ in range(limit):
@@ -144,7 +150,7 @@ def idle_inputs(dut):
                  "imp_chain", "imp_bank", "imp_addr", "m_axi_awready", "m_axi_wready",
                  "m_axi_bvalid", "m_axi_bresp", "m_axi_bid", "m_axi_arready", "m_axi_rvalid",
                  "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rid", "lut_wr_ready",
-                 "pulse_wr_ready"):
+                 "pulse_wr_ready", "coef_wr_ready"):
         getattr(dut, name).value = 0
 
 
@@ -155,8 +161,10 @@ async def start(dut, seed, **sub_args):
     cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
     lut_ready = sub_args.pop("lut_ready", 1.0)
     pulse_ready = sub_args.pop("pulse_ready", 1.0)
+    coef_ready = sub_args.pop("coef_ready", 1.0)
     bench = Bench(dut, rng, AxiSubordinate(rng, **sub_args), LutSink(rng, CHAINS, lut_ready),
                   PulseSink(rng, CHAINS, pulse_ready))
+    bench.coef.ready_p = coef_ready
     bench.in_reset = True
     await FallingEdge(dut.clk)
     await bench.step(3)
@@ -292,7 +300,7 @@ async def start_import(bench, target, chain, bank, addr):
     dut = bench.dut
     job = {"target": target, "chain": chain, "bank": bank, "addr": addr, "cycle": bench.cycle,
            "ar0": len(bench.sub.ar_log), "r0": len(bench.sub.r_log), "lut0": len(bench.lut.writes),
-           "pulse0": len(bench.pulse.writes),
+           "pulse0": len(bench.pulse.writes), "coef0": len(bench.coef.writes),
            "pulses0": {name: len(bench.pulses[name]) for name in STATUS}}
     dut.imp_start.value = 1
     dut.imp_target.value = target
@@ -322,6 +330,31 @@ def check_import_ok(bench, job, entries):
     assert done[0] == writes[-1][0] + 1, f"imp_done in cycle {done[0]}, last write in {writes[-1][0]}"
     assert not bench.sub.ar_queue and bench.sub.r_current is None
     assert len(bench.pulse.writes) == job["pulse0"], "a LUT import wrote a pulse row"
+
+
+def write_coefs(bench, addr):
+    """A random coefficient set in host memory; returns (re, im) per index.
+
+    Coefficient i takes host bytes A + 8i to A + 8i + 7, the real single first, both
+    little-endian, which puts entry 2i in bits 63:0 of beat i."""
+    coefs = [(bench.rng.getrandbits(32), bench.rng.getrandbits(32)) for _ in range(COEFS)]
+    base = addr & ~0xF
+    for i, (re, im) in enumerate(coefs):
+        for k, byte in enumerate(re.to_bytes(4, "little") + im.to_bytes(4, "little")):
+            bench.sub.mem[base + 8 * i + k] = byte
+    return coefs
+
+
+def check_coef_import_ok(bench, job, coefs):
+    writes = bench.coef.writes[job["coef0"]:]
+    want = [(job["chain"], i, re, im) for i, (re, im) in enumerate(coefs)]
+    assert [p for _, p, _ in writes] == want, "coefficient writes differ from the set"
+    bursts = [(a, n) for _, a, n, _ in bench.sub.ar_log[job["ar0"]:]]
+    assert bursts == expected_bursts(job["addr"], COEF_BEATS), "AR bursts differ from the splitting rule"
+    done = new_pulses(bench, job, "imp_done")
+    assert len(done) == 1 and not new_pulses(bench, job, "imp_error"), f"imp_done {done}"
+    assert done[0] == writes[-1][0] + 1, f"imp_done in cycle {done[0]}, last write in {writes[-1][0]}"
+    assert len(bench.lut.writes) == job["lut0"] and len(bench.pulse.writes) == job["pulse0"]
 
 
 def write_pulse_table(bench, addr):
@@ -507,11 +540,12 @@ async def dma_import_lut(dut):
                       f"{bench.sub.max_ar_outstanding} reads outstanding at most")
     assert 2 <= bench.sub.max_ar_outstanding <= MAX_READ_OUTSTANDING
 
-    job = await start_import(bench, TARGET_COEF, 1, 0, 0x1000)
+    # Target 3 does not exist
+    job = await start_import(bench, 3, 1, 0, 0x1000)
     await bench.step(4)
-    assert new_pulses(bench, job, "imp_error") == [job["cycle"] + 1], "coefficient target"
+    assert new_pulses(bench, job, "imp_error") == [job["cycle"] + 1], "bad target"
     assert len(bench.sub.ar_log) == job["ar0"] and len(bench.lut.writes) == job["lut0"]
-    assert len(bench.pulse.writes) == job["pulse0"]
+    assert len(bench.pulse.writes) == job["pulse0"] and len(bench.coef.writes) == job["coef0"]
 
     await fill_memory(bench)
     await set_length(bench, 1)
@@ -652,3 +686,44 @@ async def dma_import_pulse_error(dut):
         job = await start_import(bench, TARGET_PULSE, 3, 1, addr + 0x400)
         await finish_import(bench, job)
         check_pulse_import_ok(bench, job, rows)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def dma_import_coef(dut):
+    """Coefficient sets into every chain, with a slow port, a 256-byte crossing and a read error."""
+    bench = await start(dut, 29, ar_ready=0.6, r_rate=0.7, r_latency=(2, 15), coef_ready=0.3)
+    for chain, addr in ((2, 0x3_0000_0000), (0, 0x7_0000_0F80), (3, 0x5_0000_0048), (1, 0x40)):
+        coefs = write_coefs(bench, addr)
+        job = await start_import(bench, TARGET_COEF, chain, chain & 1, addr)
+        await finish_import(bench, job)
+        check_coef_import_ok(bench, job, coefs)
+        dut._log.info(f"coefficient import to chain {chain} at {addr:#x}: "
+                      f"{bench.cycle - job['cycle']} cycles")
+
+    # A LUT import straight after, then a coefficient import with an always-ready port
+    entries = write_table(bench, 0x3000)
+    job = await start_import(bench, TARGET_LUT, 1, 0, 0x3000)
+    await finish_import(bench, job)
+    check_import_ok(bench, job, entries)
+    bench.coef.ready_p = 1.0
+    coefs = write_coefs(bench, 0x6000)
+    job = await start_import(bench, TARGET_COEF, 1, 0, 0x6000)
+    await finish_import(bench, job)
+    check_coef_import_ok(bench, job, coefs)
+
+    # An error on beat 5 of the set stops the writes and drains the burst
+    bench.coef.ready_p = 0.5
+    sub = bench.sub
+    coefs = write_coefs(bench, 0x8000)
+    sub.r_errors = {(sub.ar_count, 5): SLVERR}
+    job = await start_import(bench, TARGET_COEF, 2, 0, 0x8000)
+    await finish_import(bench, job)
+    sub.r_errors = {}
+    error_cycle = next(c for c, r, _ in sub.r_log[job["r0"]:] if r == SLVERR)
+    assert len(new_pulses(bench, job, "imp_error")) == 1 and not new_pulses(bench, job, "imp_done")
+    assert sub.idle(), "the burst was not drained"
+    writes = bench.coef.writes[job["coef0"]:]
+    assert len(writes) <= 10, f"{len(writes)} coefficients written past an error on beat 5"
+    assert not [w for w in writes if w[2] > error_cycle], "coefficient write offered after the error"
+    want = [(2, i, re, im) for i, (re, im) in enumerate(coefs)]
+    assert [p for _, p, _ in writes] == want[:len(writes)], "writes before the error are wrong"

@@ -98,7 +98,13 @@ module tb_dma_top
     output logic         [ChainIdxW-1:0] pulse_wr_chain,
     output logic                         pulse_wr_bank,
     output logic         [          4:0] pulse_wr_row,
-    output logic         [PulseRowW-1:0] pulse_wr_data
+    output logic         [PulseRowW-1:0] pulse_wr_data,
+    output logic                         coef_wr_valid,
+    input  logic                         coef_wr_ready,
+    output logic         [ChainIdxW-1:0] coef_wr_chain,
+    output logic         [ CoefIdxW-1:0] coef_wr_index,
+    output logic         [      FpW-1:0] coef_wr_re,
+    output logic         [      FpW-1:0] coef_wr_im
 );
 
   mtp_cmd_t cmd;
@@ -109,6 +115,7 @@ module tb_dma_top
   mtp_cap_rsp_t exp_rsp;
   mtp_lut_wr_t lut_wr;
   mtp_pulse_wr_t pulse_wr;
+  mtp_coef_wr_t coef_wr;
   logic exp_rsp_valid;
   logic [CapSlotW-1:0] exp_acquire_slot;
   logic [2:0] ref_level;
@@ -236,8 +243,16 @@ module tb_dma_top
       .lut_wr           (lut_wr),
       .pulse_wr_valid   (pulse_wr_valid),
       .pulse_wr_ready   (pulse_wr_ready),
-      .pulse_wr         (pulse_wr)
+      .pulse_wr         (pulse_wr),
+      .coef_wr_valid    (coef_wr_valid),
+      .coef_wr_ready    (coef_wr_ready),
+      .coef_wr          (coef_wr)
   );
+
+  assign coef_wr_chain = coef_wr.chain;
+  assign coef_wr_index = coef_wr.index;
+  assign coef_wr_re = coef_wr.value.re;
+  assign coef_wr_im = coef_wr.value.im;
 
   assign lut_wr_chain = lut_wr.chain;
   assign lut_wr_bank = lut_wr.bank;

@@ -32,5 +32,9 @@ def test_dma_import_pulse():
                testcase=["dma_import_pulse", "dma_import_pulse_error"])
 
 
+def test_dma_import_coef():
+    simrun.run("tb_dma_top", "tb_dma", sources(), "dma", testcase="dma_import_coef")
+
+
 def test_dma_reset():
     simrun.run("tb_dma_top", "tb_dma", sources(), "dma", testcase="dma_reset_mid_transfer")
