@@ -66,6 +66,21 @@ Top-level tests
      - the reduced build: registers, absent chains, one carrier, reset, capture and export
    * - ``dv/tests/test_harness.py``
      - the harness against a stand-in of the top level
+   * - ``dv/tests/test_top_adapt.py``
+     - closed loop through the PA model on the one-chain build: loop delay and uncorrected
+       ACLR, no job before a request, the predistortion target, 30 dB SNR with saturated,
+       dropped, delay-stepped and misaligned captures, silence and a single tone frozen after
+       three rejects (DR-6), PA fault during a trial (DR-1), flatline and saturation, carrier
+       gain commit with a trial on air (DR-4), gain commit during correlation (R2-6),
+       adaptation off in the update step (R2-4), over-power and three failed captures during a
+       trial (DR-1), reset in a job with an access in the first cycle after reset
+   * - ``dv/tests/test_top_adapt_four.py``
+     - four chains adapting while exports of a held slot run back to back, with every export
+       intact and the jobs in round robin
+   * - ``dv/model/test_coef_model.py``, ``dv/model/test_pa_model.py``
+     - the coefficient manager model (single-precision rounding, conversion, judging, freeze)
+       and the PA model (blocks, compression, ACLR, three cycles of the specified adaptation
+       through the models alone)
 
 Planned
 -------
@@ -84,13 +99,11 @@ Planned
    * - adaptation
      - cross term with d = 0 beside memory tap 0, solve not singular (R2-3)
    * - adaptation
-     - adaptation switched off while a job writes a bank (R2-4)
+     - a capture in flight across the marker of a transmit commit with adaptation on, at top
+       level (the discard itself is covered by ``commit_marker_discards_capture``)
    * - adaptation
-     - carrier gain commit during correlation aborts the job (R2-6, DR-4)
-   * - adaptation
-     - rollback after over-power, three failed captures and a PA fault during a trial (DR-1)
-   * - adaptation
-     - single tone and silence rejected, NR accepted (DR-6)
+     - single tone reaching the pivot test at top level; the alignment rejects a tone
+       before the Gram, so no top-level case sees ``CausePivot``
    * - capture
      - capture length change while the engine owns a slot (DR-7)
    * - CFR

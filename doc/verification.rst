@@ -192,7 +192,8 @@ code        command               effect
 ==========  ====================  ==========================================================
 1           ``PLAY_LOAD``         load samples, ``tb_cmd_arg`` of them, into the masked players
 2           ``GAP_LOAD``          load one gap bit per sample into the masked players
-3           ``PLAY_START``        start the masked players from sample 0
+3           ``PLAY_START``        start the masked players from sample 0, repeating the
+                                  loaded samples when ``tb_cmd_flag`` is set
 4           ``RECORD_START``      record ``tb_cmd_arg`` clocks, from the next clock, or from the
                                   first clock with valid high when ``tb_cmd_flag`` is set
 5           ``RECORD_DUMP``       write the recorded clocks of the masked recorder to a file
@@ -201,6 +202,8 @@ code        command               effect
 8           ``DROP_LOAD``         load the loopback drop mask, repeating every ``tb_cmd_arg``
                                   clocks
 9           ``FEEDBACK_START``    restart the feedback source in mode ``tb_cmd_arg``
+10          ``LOOP``              start (``tb_cmd_arg`` = 1) or stop (0) the PA loop, which
+                                  drives the feedback port while it runs
 ==========  ====================  ==========================================================
 
 Carrier players
@@ -213,7 +216,9 @@ in which ``tready`` is high, which costs exactly one transfer opportunity (one u
 real design). The player never lowers ``tvalid`` before a transfer, so it follows the
 AXI4-Stream rules. It counts accepted transfers and stamps the first one. Its control state is
 reset by ``rst_n``, because a stream source must drive ``tvalid`` low in reset, so a test
-restarts the player after a reset. The sample and gap memories keep their contents.
+restarts the player after a reset. The sample and gap memories keep their contents. A player
+started with the repeat flag goes back to sample 0 after its last sample, which the
+closed-loop tests use to play one NR slot for as long as a test runs.
 
 Recorders
 ~~~~~~~~~
@@ -383,7 +388,21 @@ round-robin example           the model alone, on the two grant sequences of the
 ``arb_export_share``          export requesting continuously under feasible budgets, with the
                               export grants of every window held to the budget
 ``arb_reset``                 20 resets in mid-traffic, then a drain and a read-back
+``arb_writer_tail``           writers with a budget of 0 or 1 stop pushing while both readers
+                              request continuously, and both FIFOs must empty within a bound
 ============================  =================================================================
+
+In every test, each window that ran under one configuration is also checked against the budget
+rule: the round-robin grants of a requester in the window, counted from the ports and including
+the grant of the last cycle, must not exceed its budget. Grants to an urgent writer and to a
+writer in its tail (no push in the last four cycles, taken from the testbench's own push log)
+are left out. On a copy of the arbiter and model that ignore the budget in the last cycle of a
+window, this check fails in ``arb_random``, ``arb_export_share`` and ``arb_reset``.
+
+``arb_writer_tail`` runs 12 rounds with random weights, the writers at full or lower rate for
+40 to 400 cycles, then off. The FIFOs must be empty within 5 + 12 x (sum of the effective
+weights) cycles of the last push. On the arbiter without the tail rule it fails in its first
+round with two words stranded in the reference FIFO.
 
 In ``arb_random`` the window field takes 256, a random value between 257 and 4,095, 4,096, a
 value below 256 and a value above 4,096, in turn. Every requester draws its own budget, which is
@@ -407,8 +426,7 @@ budget sets of ten windows at 256 cycles, four sets of three windows at 4,096 cy
 sets of three windows at a random length in between. The configuration changes only at a window
 start. In each window that ran under one configuration with export requesting throughout, the
 number of export grants must be within 2% of W of the export budget (taken as W where it is
-larger). The count includes a grant in the last cycle of the window, which the arbiter itself
-does not count.
+larger). The count includes a grant in the last cycle of the window.
 
 In ``arb_reset`` both writers run at full rate, and ``rst_n`` is driven low at a falling edge
 for 1 to 4 cycles after 50 to 1,500 cycles of traffic. During reset both levels and both
@@ -469,6 +487,10 @@ test                                      check
                                           export equal to the model, and the export words per
                                           regulator window equal to the budget within 2% of the
                                           window
+``writer_budget_zero``                    both writer budgets at 0, a capture alone and one beside
+                                          an export, both ending and exported equal to the model.
+                                          On the arbiter without the tail rule the first capture
+                                          is still busy 40,000 clocks after its start
 ``axi_backpressure_and_errors``           an export under AW, W and B backpressure, an export with
                                           SLVERR on one burst (``EXP_ERROR``, ``irq``, no data beat
                                           with strobes after the abort, the slot back with its
@@ -647,12 +669,10 @@ Readings of the specification
   clock 3.
 * The average detector uses ``protect_enable`` and ``avg_threshold`` of the pair at the DAC port
   in the clock that ends the block.
-* The specification does not give the number of clocks from a PA_CLEAR write to the clear pulse
-  at the output stage. The tests try every delay from 1 to 16 clocks after the access cycle and
-  pass when one of them reproduces the whole run, and they log the delays that fit.
-* It also gives no delay from the latch to PA_STATUS and IRQ_RAW. Every read of those registers
-  is placed where the model has been steady for at least 16 clocks and is compared with the
-  model in its access cycle.
+* The model takes each PA_CLEAR write as a clear pulse in the clock after its access cycle, and
+  every PA_STATUS and IRQ_RAW read is compared with the model in its access cycle, as the
+  interface document gives them (section PA control). No read is left out because the model
+  changes near it.
 
 Model tests
 ~~~~~~~~~~~
@@ -701,11 +721,13 @@ port, and for a block, its last pair).
 ==============================  ===============================================================
 test                            check
 ==============================  ===============================================================
-``pin_fault_mid_traffic``       pin of chain 2 raised at a random clock and phase. PA_STATUS,
-                                IRQ_RAW and ``irq`` show the fault. A clear with the pin high
-                                relatches and raises the interrupt again, the latch holds after
-                                the pin falls, and a clear then ramps the chain up at 256 per
-                                clock
+``pin_fault_mid_traffic``       pin of chain 2 raised at a random clock and phase, with
+                                PA_STATUS and IRQ_RAW read back to back across the clocks in
+                                which they rise. IRQ_RAW and ``irq`` show the fault. Two clears
+                                with the pin high relatch and raise the interrupt again, and
+                                IRQ_RAW is read exactly 2 and 3 clocks after their access cycles
+                                (0, then 1). The latch holds after the pin falls, and a clear
+                                then ramps the chain up at 256 per clock
 ``peak_over_power``             chain 0 with the peak threshold at the largest sample power of
                                 its stream at carrier gain 8000. Commits raise the carrier gain
                                 to 24000 and take it back one marker later. A clear during the
@@ -736,16 +758,16 @@ peak detector (chain 0)       the over-power pair leaving the predistorter      
 average detector (chain 3)    the last pair of the block leaving the predistorter  31
 ============================  ===================================================  ======
 
-In each run with a clear under a fault, exactly one clear delay fits, 1 clock after the access
-cycle. In ``reset_with_latched_fault`` the chain is still disabled when the clear arrives, so
-every delay fits there.
+With the clear pulse moved to 2 clocks after the access cycle, ``pin_fault_mid_traffic`` fails
+on the DAC data and ``pa_ramp``, and with each PA_STATUS read compared with the model one
+clock before its access cycle it fails on the read right after the release clear. Both were
+run once on a copy of the testbench, before the exact IRQ_RAW reads were added.
 
 These gaps remain:
 
-* The clear delay is found from the run, not taken from the specification, so a clear that
-  arrives a constant 1 to 16 clocks late would still pass.
-* PA_STATUS and IRQ_RAW are checked only in steady spans, so their path delays are not checked,
-  and ``irq`` is sampled once per fault case.
+* A read has its access phase at least 2 clocks after a PA_CLEAR access, so the latch value of
+  the clock right after a clear is seen only through the DAC data and ``pa_ramp``.
+* ``irq`` is sampled once per fault case.
 * A pin pulse shorter than a clock, a pin change within 40 ps of a rising edge, a chain disabled
   while a fault is latched, and a window change at the top level are not tested. The window
   change is covered by the model tests only.
@@ -928,3 +950,239 @@ symbols of each of eight carriers.
 Not covered yet: a reset in the middle of the stream at the unit level, the ``chain`` field of
 a row write, and a row write held only by a configuration still in flight rather than by a
 playing pulse.
+
+Closed-loop adaptation tests
+----------------------------
+
+The adaptation tests close the loop around the design through a PA model in Python. The DAC
+output of the chain on ``obs_sel`` goes through the PA model block by block, and the PA output
+comes back as the feedback after a fixed delay, so the adaptation sees the same kind of signal
+as it would in a radio.
+
+PA model
+~~~~~~~~
+
+The PA is a memory polynomial with odd orders 1, 3 and 5 and three memory taps, followed by a
+soft limiter. A DAC sample d (the 16-bit complex value) is normalized to x = d / 16384, and the
+output is
+
+``v[n] = sum over m = 0..2 and k = 1, 3, 5 of a(m, k) * x[n - m] * |x[n - m]|^(k - 1)``
+
+``y[n] = v[n] / (1 + (|v[n]| / A)^(2p))^(1 / (2p))``
+
+with A = 1.0, p = 2 and the coefficients below (``dv/model/mtp_model/pa.py``).
+
+======  ====================  ====================  ====================
+m       k = 1                 k = 3                 k = 5
+======  ====================  ====================  ====================
+0       1.0                   -0.150 - 0.045j       -0.030 + 0.012j
+1       0.070 - 0.040j        -0.020 + 0.012j       0.006 - 0.003j
+2       -0.025 + 0.015j       0.008 - 0.004j        -0.002 + 0.001j
+======  ====================  ====================  ====================
+
+Samples before the loop starts are zero. The model keeps its last two inputs from one block to
+the next, so the output does not depend on the block size. The feedback codes are
+``clip(round(8192 * y), -8192, 8191)`` for each rail, so a 16-bit DAC sample of 16,384 with no
+distortion lands at code 8,192 minus its compression, and the loop gain from the reference
+to the feedback on the capture's 16-bit scale is about 2 in amplitude. At the test drive (the
+CFR output of the case below, about 5,450 RMS and 13,800 peak) a constant envelope at the
+peak is compressed by 1.8 dB and one at the RMS level by 0.2 dB. The uncorrected ACLR at this
+drive is 33.5 to 33.9 dBc, inside the 30 to 35 dBc that the PA model is meant to give.
+
+ACLR
+~~~~
+
+The ACLR is measured on the noiseless PA output y, not on the feedback. The spectrum is a Welch
+estimate at 737.28 Msps with 4,096-point Hann windows and half overlap, over 32,768 samples
+(16,384 clocks) taken right after the update under test went on air. Each carrier's channel
+power is the sum over its transmission bandwidth (N_RB x 12 x 30 kHz, so 98.28 MHz for class 3
+and 38.16 MHz for class 1) around its offset. The adjacent band has the same width and lies one
+channel bandwidth (100 or 40 MHz) further out, below the lowest carrier and above the highest.
+The ACLR is the lower of the two ratios, in dBc. For the two-carrier case this is the 100 MHz
+carrier at -45 MHz against the band centred at -145 MHz, and the 40 MHz carrier at +60 MHz
+against the band centred at +100 MHz.
+
+The NMSE that the robustness test calls *true* compares the noiseless PA output with the
+predistorter input of the same samples, taken from the transmit model, after the best complex
+gain. It is not the corrected NMSE that the engine reports.
+
+Loop in the harness
+~~~~~~~~~~~~~~~~~~~
+
+``mtp_tb_pa_loop`` collects the DAC pairs of the observed chain in blocks of 128 clocks. At the
+end of a block it shows the whole block on ``tb_loop_out`` and advances ``tb_loop_count``.
+``pa_loop.PaLoop`` wakes on that change, which happens once per block, runs the PA model and
+the impairments, and answers within the same clock on ``tb_loop_in``. The answer is played from
+the fourth clock after the block end, so every DAC pair comes back exactly 132 clocks (264
+samples) later. The observation and predistorter pipelines add their own fixed part, and the
+total stays well inside the lag range of 512 that the tests configure. A block that has no
+answer in time is played as dropped clocks and counted on ``tb_loop_late``, and no test passes
+with a late block. The loop keeps running through a design reset.
+
+The impairments act on the feedback only, over chosen ranges of loop clocks:
+
+=============  ================================================================================
+impairment     effect
+=============  ================================================================================
+noise          complex Gaussian noise at a set SNR against the feedback power of the test drive
+gain           the PA output scaled before the 14-bit clip, so that peaks saturate
+drop           ``fb_valid`` low
+flat           a constant feedback code (a flatline)
+delay          extra delay in samples, constant or switched on and off inside a capture
+=============  ================================================================================
+
+Stimulus
+~~~~~~~~
+
+The carriers are layout A of the CFR tests (100 MHz at -45 MHz and 40 MHz at +60 MHz, 15 dB
+below full scale), one NR slot of 14 symbols each from py3gpp. Each slot is filtered to its
+transmission bandwidth plus 0.5 MHz by zeroing FFT bins over the whole slot, so that the
+players can repeat it without a seam and the waveform's own ACLR (about 74 dBc) is far above
+the target. The CFR runs three stages at a threshold of 12,000 with a window half length of 3
+and the clipper at 12,150. Without the channel filter, the unfiltered OFDM sidelobes alone limit
+the ACLR at the predistorter input to about 46 dBc, which would hide the predistorter.
+
+The tests adapt the three memory branches 0, 1 and 2 with orders 4, 2 and 2 (8 coefficients).
+The other settings are mu = 128 (a full step), lambda = 2^-20, a pivot threshold of 2^-24,
+lag range 512, confidence threshold 1,024 (4.0 in Q8.8), 2,048-sample captures and an interval
+that never expires, so every job is started through ADAPT_JOB. With these orders an NR capture
+has its smallest pivot near 3 x 10^-7 of the largest diagonal, and a single tone near
+1.5 x 10^-8, so the pivot threshold separates the two by a factor of about four each way.
+
+Tests
+~~~~~
+
+The cases are in ``dv/tests/tb_top_adapt.py`` (one-chain build) and
+``dv/tests/tb_top_adapt_four.py`` (four-chain build), with the bench in
+``dv/tests/tb_top_adapt_env.py``. Every job is started with ADAPT_JOB and followed through
+CH_ADAPT_COUNT, CH_ADAPT_STATUS, CH_ADAPT_NMSE, ADAPT_CYCLES, ALIGN_LAG and ALIGN_PHASE.
+
+===================================  ===============================================================
+case                                 what it checks
+===================================  ===============================================================
+``loop_delay_and_uncorrected_aclr``  DAC output equal to the transmit model, feedback equal to the PA
+                                     model exactly 132 clocks later, uncorrected ACLR 30 to 35 dBc
+``no_job_before_request``            no job starts when adaptation is enabled with an interval that
+                                     never expires
+``predistortion_target``             ACLR of at least 45 dBc after three updates, from the identity
+                                     set, with the LUT on air checked after each update
+``robustness_noise_and_impairments`` 30 dB feedback SNR with ADAPT_NOISE_POWER from a capture without
+                                     transmit signal, then saturated, sparsely and fully dropped,
+                                     delay-stepped and misaligned captures among clean ones, and no
+                                     committed update worsening the true NMSE by more than 1 dB
+``singular_gram_freezes``            silence after an update: three rejects, FREEZE, last good bank
+``single_tone_rejected``             a single tone is rejected three times and freezes the chain
+``pa_fault_mid_adaptation``          PA fault pin during a trial's job: abort, no reject, rollback
+``flatline_and_saturation_capture``  a flat and a saturated feedback reject with CauseCapture
+``layout_change_mid_stream``         a carrier gain commit with a trial on air rolls back and clears
+                                     the baseline (DR-4), and the next job measures
+``gain_commit_during_correlation``   R2-6: the commit aborts the job in its alignment step
+``adaptation_off_during_bank_write`` R2-4: enable cleared in the update step, last good bank written
+                                     back to the shadow, a part-written bank invalid
+``over_power_during_trial``          DR-1: a peak over-power event rolls the trial back
+``failed_captures_during_trial``     DR-1: three failed captures roll back and freeze on the last
+                                     good bank
+``reset_mid_job``                    reset in the alignment step, registers at reset values in the
+                                     first access after reset, and a new job after a new setup
+``four_chains_round_robin_under_``   four chains adapting at once while the held slot of a software
+``export``                           capture is exported back to back: every export equal to the
+                                     first, no job failing its capture or alignment, job ends in
+                                     round robin
+===================================  ===============================================================
+
+Results
+~~~~~~~
+
+The ``predistortion_target`` case measured the figures below under ``make test`` (it is part of
+``dv/tests/test_top_adapt.py``). The first job only measures, and each later job judged the
+trial before it, accepted it and wrote the next update, so three updates took four jobs.
+
+==================  ============  ===============  =====================
+state               ACLR, dBc     ADAPT_CYCLES     job end
+==================  ============  ===============  =====================
+identity LUT        33.87         65,801           EndMeasure
+after update 1      43.65         76,043           EndUpdate
+after update 2      48.18         76,043           EndUpdate
+after update 3      49.35         76,043           EndUpdate
+==================  ============  ===============  =====================
+
+The requirement is at least 45 dBc within three cycles. The ACLR is that of the worse side (the
+100 MHz carrier against its lower adjacent band). ADAPT_CYCLES counts from the capture start to
+the end of the job, so a job with a Gram and a solve of 8 coefficients takes 76,043 clocks,
+of which the alignment with R = 512 is about 65,000. The fine phase that the alignment finds
+moved from 3 to 5 to 7 (in 1/64 sample) over the updates. We think each update also absorbs
+part of the residual fractional delay of its capture, so the NMSE of the robustness test is
+taken at the best delay.
+
+The models alone, through the alignment and engine models and the coefficient manager model,
+reach 36.8, 46.4, 51.3 and 52.2 dBc on periodic band noise (``test_pa_model.py``), so the
+design's result is within a few dB of what the specified algorithm gives. With
+ADAPT_NOISE_POWER at 0 every sigma is 0, so the NMSE values that the jobs report decide the
+judging alone. The case replays them through the coefficient manager model and checks each
+job's end and the CH_ADAPT_BASELINE value bit for bit.
+
+In ``robustness_noise_and_impairments`` the noise capture measured 122,713 per sample on the
+16-bit scale against the loop's 118,810, and that value went into ADAPT_NOISE_POWER. The twelve
+jobs ended as below.
+
+===  ==============  ==========================  =====================
+job  impairment      end                         true NMSE, dB
+===  ==============  ==========================  =====================
+1    none            EndMeasure                  -28.33
+2    none            EndUpdate                   -28.33 to -38.41
+3    saturated       EndUpdate                   -38.41 to -43.55
+4    sparse drops    EndUpdate                   -43.55 to -44.15
+5    delay step      EndReject, CauseDelayStep
+6    none            EndUpdate                   -43.71 to -44.75
+7    700 samples     EndReject, CauseConfidence
+8    saturated       EndUpdate                   -44.48 to -44.15
+9    dropped         EndHold
+10   sparse drops    EndHold
+11   delay step      EndReject, CauseDelayStep
+12   none            EndUpdate                   -43.04 to -44.24
+===  ==============  ==========================  =====================
+
+The worst committed update made the true NMSE 0.34 dB worse (job 8), against the limit of 1 dB.
+The starting figure of a step is measured again after any job that ended without an update,
+which is why it can differ from the end of the step before. Job 9 ended with EndHold, so its capture passed
+screening. Its drop starts at a random clock up to 2,000 clocks after the request and can miss
+most of the window, so this run does not show a fully dropped capture being rejected. Both
+delay steps were rejected by the alignment.
+
+In ``four_chains_round_robin_under_export`` the four chains ended their jobs in the order
+0, 1, 2, 3, 0 while 220 exports of the held slot ran back to back, and every export was equal to
+the first. The check that no capture sample was lost rests on those exports, on no job failing
+its capture or alignment, and on the design's own assertions. The test does not compare the
+captures of the jobs with a model.
+
+Known limits
+~~~~~~~~~~~~
+
+* The stimulus, the noise and the impairments are fixed by their seeds, so each case runs one
+  sequence of jobs. The robustness case runs twelve jobs, which shows the rate of the target
+  only roughly.
+* A single tone is rejected by the alignment (no clear correlation peak, or a delay step
+  between the two windows) before the Gram, so the top level never reaches the pivot test
+  with it. Silence fails screening as a flatline before the alignment.
+* The delay step of the robustness case falls near sample 1,200 of the capture within about
+  128 clocks, because the loop knows the time of a request only to the block.
+* The true NMSE is taken at the best delay of the reference within two samples, in steps of
+  1/64 sample, on the 32,768 samples after each update.
+
+Coefficient checks
+~~~~~~~~~~~~~~~~~~
+
+After each update the test reads the set on air through ADAPT_COEF_SEL, ADAPT_COEF_RE and
+ADAPT_COEF_IM, converts it to LUT entries with the coefficient manager model and runs the
+transmit model with that LUT in the bank that CH_ADAPT_STATUS reports as active. The logged DAC
+output of the loop must equal the model pair for pair. This checks the damped update, the
+conversion and the bank write together without opening the design.
+
+The coefficient manager model (``mtp_model.coef``) follows the judging rules of the
+specification in single precision with flushed denormals. Its tests check the rounding of add
+and multiply against the standard library's single rounding, the identity set (16,384 on branch
+0 and zero elsewhere), a random polynomial against float64 within one LUT step, the order of
+operations of Horner's rule, cross branches starting at power 1, the damped update, and the
+judging cases: the first measurement, the 1 dB edge of the baseline pair, acceptance, rollback
+and an undecided trial that holds after eight captures, the three-sigma rule on each side, a
+non-finite capture, three rejects freezing on the last good bank, and a transmit change.

@@ -33,6 +33,7 @@ class Command(IntEnum):
     NOISE_LOAD = 7
     DROP_LOAD = 8
     FEEDBACK_START = 9
+    LOOP = 10
 
 
 class FeedbackMode(IntEnum):
@@ -44,7 +45,7 @@ class FeedbackMode(IntEnum):
 
 def sources(design=()):
     """Package, design files, then the testbench files; design=() builds the stand-in only."""
-    harness = ["mtp_tb_player.sv", "mtp_tb_recorder.sv", "mtp_tb_feedback.sv", "mtp_tb.sv"]
+    harness = ["mtp_tb_player.sv", "mtp_tb_recorder.sv", "mtp_tb_feedback.sv", "mtp_tb_pa_loop.sv", "mtp_tb.sv"]
     return (
         [ROOT / "rtl/pkg/mtp_pkg.sv"]
         + [Path(path) for path in design if Path(path).name != "mtp_pkg.sv"]
@@ -97,6 +98,8 @@ class Harness:
         dut.tb_cmd_flag.value = 0
         dut.tb_file.value = 0
         dut.pa_fault.value = 0
+        dut.tb_loop_in.value = 0
+        dut.tb_loop_in_count.value = 0
         self.set_loopback(delay=0, gain=1 << 14, shift=16)
 
     # Clock and reset
@@ -183,11 +186,12 @@ class Harness:
         await self._load(Command.PLAY_LOAD, f"player{port}.hex", (f"{w:08x}" for w in words), 1 << port, len(i))
         await self._load(Command.GAP_LOAD, f"gaps{port}.hex", (f"{g & 1:x}" for g in gaps), 1 << port)
 
-    async def start_players(self, ports):
+    async def start_players(self, ports, repeat=False):
+        """Start the players; with repeat they go back to sample 0 after the last one."""
         mask = 0
         for port in ports:
             mask |= 1 << port
-        await self.command(Command.PLAY_START, mask=mask)
+        await self.command(Command.PLAY_START, mask=mask, flag=int(repeat))
 
     def player_status(self, port):
         """(busy, accepted transfers, cycle of the first accepted transfer)."""

@@ -4,6 +4,8 @@ module mtp_tb
 #(
     parameter  int unsigned NumChains = 4,
     parameter  bit          SelfTest  = 1'b0,
+    parameter  int unsigned LoopBlock = 128,
+    parameter  int unsigned LoopFixed = 4,
     localparam int unsigned Ports     = NumChains * CarriersPerChain,
     localparam int unsigned Recorders = NumChains + 1,
     localparam int unsigned FileNameW = 2048
@@ -33,6 +35,14 @@ module mtp_tb
     output logic        [Recorders-1:0][31:0] tb_rec_first,
     output logic        [         31:0]       tb_fb_first,
     output logic        [ChainIdxW-1:0]       tb_obs_sel,
+
+    // PA loop blocks
+    output logic [LoopBlock-1:0][71:0] tb_loop_out,
+    output logic [         31:0]       tb_loop_count,
+    input  logic [LoopBlock-1:0][63:0] tb_loop_in,
+    input  logic [         31:0]       tb_loop_in_count,
+    output logic                       tb_loop_active,
+    output logic [         31:0]       tb_loop_late,
 
     // APB4
     input  logic [  ApbAddrW-1:0] paddr,
@@ -100,7 +110,8 @@ module mtp_tb
     CmdFbLoad    = 4'd6,
     CmdNoiseLoad = 4'd7,
     CmdDropLoad  = 4'd8,
-    CmdFbStart   = 4'd9
+    CmdFbStart   = 4'd9,
+    CmdLoop      = 4'd10
   } cmd_e;
 
   logic [      Ports-1:0][31:0] car_tdata;
@@ -110,6 +121,10 @@ module mtp_tb
   logic [  NumChains-1:0]       dac_valid;
   logic [4*FeedbackW-1:0]       fb_data;
   logic                         fb_valid;
+  logic [4*FeedbackW-1:0]       source_fb_data;
+  logic                         source_fb_valid;
+  logic [4*FeedbackW-1:0]       loop_fb_data;
+  logic                         loop_fb_valid;
   logic [  ChainIdxW-1:0]       obs_sel;
   cmd_e                         command;
 
@@ -127,20 +142,21 @@ module mtp_tb
     mtp_tb_player #(
         .FileNameW(FileNameW)
     ) u_player (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .cycle       (tb_cycle),
-        .file_name   (tb_file),
-        .load_samples(command == CmdPlayLoad && tb_cmd_mask[p]),
-        .load_gaps   (command == CmdGapLoad && tb_cmd_mask[p]),
-        .start       (command == CmdPlayStart && tb_cmd_mask[p]),
-        .count       (tb_cmd_arg),
-        .tdata       (car_tdata[p]),
-        .tvalid      (car_tvalid[p]),
-        .tready      (car_tready[p]),
-        .busy        (tb_play_busy[p]),
-        .accepted    (tb_play_accepted[p]),
-        .first_cycle (tb_play_first[p])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .cycle         (tb_cycle),
+        .file_name     (tb_file),
+        .load_samples  (command == CmdPlayLoad && tb_cmd_mask[p]),
+        .load_gaps     (command == CmdGapLoad && tb_cmd_mask[p]),
+        .start         (command == CmdPlayStart && tb_cmd_mask[p]),
+        .repeat_samples(tb_cmd_flag),
+        .count         (tb_cmd_arg),
+        .tdata         (car_tdata[p]),
+        .tvalid        (car_tvalid[p]),
+        .tready        (car_tready[p]),
+        .busy          (tb_play_busy[p]),
+        .accepted      (tb_play_accepted[p]),
+        .first_cycle   (tb_play_first[p])
     );
   end
 
@@ -203,10 +219,35 @@ module mtp_tb
       .dac_data   (dac_data),
       .dac_valid  (dac_valid),
       .obs_sel    (obs_sel),
-      .fb_data    (fb_data),
-      .fb_valid   (fb_valid),
+      .fb_data    (source_fb_data),
+      .fb_valid   (source_fb_valid),
       .start_cycle(tb_fb_first)
   );
+
+  // PA loop, which takes the feedback port over while it runs
+  mtp_tb_pa_loop #(
+      .NumChains(NumChains),
+      .Block    (LoopBlock),
+      .Fixed    (LoopFixed)
+  ) u_pa_loop (
+      .clk           (clk),
+      .start         (command == CmdLoop && tb_cmd_arg[0]),
+      .stop          (command == CmdLoop && !tb_cmd_arg[0]),
+      .dac_data      (dac_data),
+      .dac_valid     (dac_valid),
+      .obs_sel       (obs_sel),
+      .block_out     (tb_loop_out),
+      .block_count   (tb_loop_count),
+      .block_in      (tb_loop_in),
+      .block_in_count(tb_loop_in_count),
+      .active        (tb_loop_active),
+      .late_count    (tb_loop_late),
+      .fb_data       (loop_fb_data),
+      .fb_valid      (loop_fb_valid)
+  );
+
+  assign fb_data  = tb_loop_active ? loop_fb_data : source_fb_data;
+  assign fb_valid = tb_loop_active ? loop_fb_valid : source_fb_valid;
 
   // Design under test
   if (SelfTest) begin : g_selftest

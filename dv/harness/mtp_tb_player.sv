@@ -10,6 +10,7 @@ module mtp_tb_player #(
     input  logic                 load_samples,
     input  logic                 load_gaps,
     input  logic                 start,
+    input  logic                 repeat_samples,
     input  logic [         31:0] count,
     output logic [         31:0] tdata,
     output logic                 tvalid,
@@ -29,6 +30,7 @@ module mtp_tb_player #(
   logic [31:0] next_index;
   logic        active;
   logic        skipping;
+  logic        looping;
 
   // The loaded length outlives a design reset, like the memories.
   initial loaded_length = '0;
@@ -48,6 +50,7 @@ module mtp_tb_player #(
     if (!rst_n) begin
       active      <= 1'b0;
       skipping    <= 1'b0;
+      looping     <= 1'b0;
       index       <= '0;
       length      <= '0;
       accepted    <= '0;
@@ -55,6 +58,7 @@ module mtp_tb_player #(
     end else if (start) begin
       active      <= loaded_length != 0;
       skipping    <= gaps[0];
+      looping     <= repeat_samples;
       index       <= '0;
       length      <= loaded_length;
       accepted    <= '0;
@@ -64,7 +68,10 @@ module mtp_tb_player #(
         index    <= next_index;
         accepted <= accepted + 32'd1;
         if (accepted == 0) first_cycle <= cycle;
-        if (next_index == length) begin
+        if (next_index == length && looping) begin
+          index    <= '0;
+          skipping <= gaps[0];
+        end else if (next_index == length) begin
           active   <= 1'b0;
           skipping <= 1'b0;
         end else begin
