@@ -24,8 +24,8 @@ First review
      - A trial that cannot be judged is rolled back: a job that ends before the NMSE step,
        a PA fault or over-power on the chain, a freeze, or a commit changing the chain's
        transmit settings. A freeze leaves the last good bank active.
-     - planned: top-level rollback cases for over-power, three failed captures and a PA
-       fault during a trial
+     - top-level ``over_power_during_trial``, ``failed_captures_during_trial`` and
+       ``pa_fault_mid_adaptation``; coef unit test ``aborts_in_every_step``
    * - DR-2
      - A commit selects a pulse bank while a slow import is still writing it, so the
        generators read a half-written bank.
@@ -48,37 +48,41 @@ First review
      - A commit changing a chain's carriers, gains or CFR settings rolls back a pending
        trial and clears the baseline, with no reject. A capture crossed by a commit marker
        is discarded and retried.
-     - the capture part: obs unit test ``obs_marker`` and top-level
-       ``commit_marker_discards_capture``; planned: rollback on a layout change with
-       adaptation on
+     - obs unit test ``obs_marker``, top-level ``commit_marker_discards_capture`` and
+       ``layout_change_mid_stream`` (rollback and baseline clear); coef unit test
+       ``commit_change_rolls_back``
    * - DR-5
      - Dropped and saturated samples and feedback noise hide a 2 to 3 dB worsening from the
        1 dB guard.
      - high
      - Drop and saturation limits reset to zero, marked samples are skipped by every term
        whose span touches them, and NMSE is corrected by the feedback noise floor.
-     - the capture part: obs unit test ``obs_dc_marks`` and top-level
-       ``screening_saturated_dropped_flatline`` (zero limits, marks, counts); planned:
-       robustness target test at 30 dB SNR with drops and saturation
+     - obs unit test ``obs_dc_marks``, top-level ``screening_saturated_dropped_flatline``
+       and ``robustness_noise_and_impairments`` (30 dB SNR, drops, saturation, delay step);
+       align unit tests with marked samples
    * - DR-6
      - With regularization added first, a single tone passes the small-pivot test.
      - medium
      - The pivot test factorizes the unregularized normalized Gram. The step uses a second,
        regularized factorization.
-     - planned: single-tone and silent captures rejected, NR captures accepted
+     - adapt unit test ``single_tone_and_silence_rejected`` and ``solve_nr_captures``; at top
+       level a tone is already rejected by the alignment (``single_tone_rejected``,
+       ``singular_gram_freezes``)
    * - DR-7
      - A change of capture length frees the single new slot over words the Gram still
        reads.
      - medium
      - A new capture length takes effect only when every slot is free.
      - cap unit test ``test_cap_slots``; top-level ``dr7_length_change_with_owned_slots``
-       (slots held by software and an export; engine ownership planned)
+       (slots held by software and an export) and ``capture_length_gate`` (the scheduler
+       starts no capture while a new length waits)
    * - DR-8
      - The Gram and job cycle budgets were understated (348 complex MACs need 22 cycles a
        sample on 16 lanes).
      - medium
      - Budgets use 22 cycles a sample and two factorizations.
-     - planned: adaptation test reports the job cycle count
+     - ``predistortion_target`` reports ADAPT_CYCLES per job; align and adapt unit tests
+       report the step counts (see the README)
    * - DR-9
      - The pulse store assumed a 32 x 256 macro, which does not exist, and two banks cannot
        share one single-port macro.
@@ -89,9 +93,7 @@ First review
 Second review
 -------------
 
-These cases were found by reading the plan and the requirements after the first review. The
-adaptation engine and the coefficient manager are not built yet, so for those cases the
-rule is settled in :doc:`spec/adaptation` and the test is in the test plan.
+These cases were found by reading the plan and the requirements after the first review.
 
 .. list-table::
    :header-rows: 1
@@ -109,7 +111,9 @@ rule is settled in :doc:`spec/adaptation` and the test is in the test plan.
      - The delay is estimated at both ends of the capture and a mismatch is a reject. With
        no accepted baseline, a solve needs a second capture that confirms the NMSE within
        1 dB.
-     - planned: delay step at sample 1,200 of a 2,048-sample capture
+     - align unit test ``rejected_captures`` (steps 100 to 140 and 200 to 300 at sample
+       1,200); top-level ``robustness_noise_and_impairments``; coef unit test
+       ``judge_cases`` (no solve before a baseline)
    * - R2-2
      - At 30 dB feedback SNR, the scatter of the noise power over one capture is larger than
        a 1 dB step of a converged chain, so the rollback test is a coin toss.
@@ -117,14 +121,15 @@ rule is settled in :doc:`spec/adaptation` and the test is in the test plan.
      - A trial is judged on NMSE averaged over enough captures to resolve 1 dB. Where the
        corrected NMSE is within its own error bound, the coefficients are held without a
        reject.
-     - planned: robustness target test at 30 dB SNR
+     - top-level ``robustness_noise_and_impairments``; coef unit tests ``judge_cases`` and
+       ``judge_boundary``
    * - R2-3
      - A cross-term branch whose sample delay equals an enabled memory tap duplicates the
        tap's k = 0 basis column, so every solve is singular and the chain freezes.
      - high
      - Cross-term branches start at k = 1, in the basis, the coefficient layout, the import
        format and the LUT conversion.
-     - planned: cross term with d = 0 beside memory tap 0
+     - adapt unit test ``every_size_and_branch_pattern``
    * - R2-4
      - A commit that ends adaptation puts the configured LUT bank on air, which may be the
        rejected one or one being rewritten.
@@ -132,7 +137,7 @@ rule is settled in :doc:`spec/adaptation` and the test is in the test plan.
      - A commit ending adaptation aborts the job, keeps the last good bank active and
        copies its number into the committed and shadow fields. A part-written bank is
        marked invalid.
-     - planned: adaptation off during a bank write
+     - top-level ``adaptation_off_during_bank_write``
    * - R2-5
      - An import is accepted but has not written yet, and a commit selects its bank in the
        gap, so the bank is read while it is written.
@@ -146,4 +151,55 @@ rule is settled in :doc:`spec/adaptation` and the test is in the test plan.
      - high
      - A commit that changes a chain's carriers, gains or CFR settings also aborts that
        chain's job without a reject, at any point before its bank swap.
-     - planned: gain commit during correlation
+     - top-level ``gain_commit_during_correlation``
+
+Found while building the adaptation
+-----------------------------------
+
+These faults were found in the adaptation contract while the units were built against it.
+Each was shown by a failing case before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R3-1
+     - With the end window placed at N - R - 1024 .. N - R - 1, a 2,048-sample capture with a
+       lag range of 512 has its end window in the middle, so a delay step from 100 to 140
+       samples at sample 1,200 keeps the old peak and reaches the NMSE and the Gram.
+     - high
+     - The end window is the last 1,024 usable samples for every lag, and terms past the
+       capture are skipped like marked ones.
+     - align unit test ``rejected_captures``
+   * - R3-2
+     - A constant delay near half a sample peaks on neighbouring lags at the two ends, so a
+       clean capture is rejected as a delay step and can freeze the chain.
+     - medium
+     - A delay step is a difference of more than one lag.
+     - align unit test ``fractional_phases``
+   * - R3-3
+     - After a rejected alignment the unit waited for the end of a stream that the manager
+       never starts, so the next job hung in alignment.
+     - high
+     - A rejected alignment goes idle at once. Only a passing one holds the job.
+     - align unit test ``rejected_captures`` (checks the unit goes idle); top-level
+       ``single_tone_rejected`` and ``robustness_noise_and_impairments``
+   * - R3-4
+     - A bank swap in the clock after the manager's last LUT write put a pair on the new bank
+       inside the write hazard window of the predistorter.
+     - high
+     - The owned select takes effect two clocks after it changes, and the bank it names is
+       busy for the write port from the first of them.
+     - top-level ``predistortion_target`` with the predistorter's hazard assertion on
+   * - R3-5
+     - A commit already pending when adaptation is switched off still carries the old bank
+       number and selects it at its marker.
+     - medium
+     - The last good bank number is written into the committed, pending and shadow fields.
+     - top-level ``adaptation_off_during_bank_write`` (committed and shadow fields); the
+       pending case has no test yet

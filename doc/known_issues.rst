@@ -13,64 +13,53 @@ Features not built
 
    * - item
      - state
-   * - Time alignment, adaptation engine and coefficient manager
-     - Not built. The adaptation reader port of the capture memory is tied idle, the
-       coefficient import target ends with an import error, and the rules that the second
-       review settled for them are only in the specification.
-   * - Adaptation job scheduler
-     - Not built. Captures start only from software.
    * - SymbiYosys proofs of bank atomicity and of the arbiter at top level
      - Not run in CI yet. The capture memory's own test runs one bounded-free (PDR) proof of
        the arbiter's levels and deadline.
-   * - Coverage, formal and layout targets (``make coverage``, ``make formal``, ``make pnr``,
-       ``make synth``)
-     - Not written yet. They join once every unit runs at the top level.
-
-Targets not measured yet
-------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - target
-     - state
-   * - Predistortion: 45 dBc ACLR within three adaptation cycles
-     - Not measurable without adaptation.
-   * - Robustness: no committed update worsens NMSE by more than 1 dB
-     - Not measurable without adaptation.
+   * - Coverage, formal and layout targets (``make coverage``, ``make formal``, ``make pnr``)
+     - Not written yet. Every unit now runs at the top level, so they are the next work. The
+       mutant table has its 30 rows, and all of them run in CI.
+   * - Four-chain synthesis
+     - ``make synth`` starts it, but it was stopped after 40 minutes, still in Yosys's generic
+       synthesis before technology mapping. Its cell count and area are not known, and only
+       the one-chain build is timed.
 
 Timing
 ------
 
-Only a per-unit synthesis with setup timing before layout has been run (``make timing``).
-Every unit meets 2.713 ns there, but the figures have no wire load and an ideal clock, paths
-between units are not timed, and neither hold timing nor the fast corner was checked. The
-layout flow (``make pnr``) and the full-size synthesis (``make synth``) are not written yet.
+Setup timing before layout has been run per unit (``make timing``) and on the whole one-chain
+build (``make synth``). Every data path meets 2.713 ns in both, but the figures have no wire
+load and an ideal clock, ports carry no input or output delay, and neither hold timing nor
+the fast corner was checked. The layout flow (``make pnr``) is not written yet.
+
+``make synth`` fails on the paths from the reset synchronizer (``u_rst_sync``), with up to
+22.2 ns of negative slack. Before placement its output drives every asynchronous reset pin
+and the logic that uses the reset as data on one unbuffered net, which alone takes 19.4 ns.
+The worst of these paths also runs through a DPD gate with 4.7 ns of load delay into the DMA
+import (end point ``u_dma/u_import.entry_q[3]``). Whether they close once the reset tree is
+buffered is only known after layout.
+
+``make synth`` was run before time alignment, the adaptation engine and the coefficient
+manager were wired into the top level, so its figures leave them out. Those three units were
+timed on their own by ``make timing``.
 
 Continuous integration time
 ---------------------------
 
 ``.ci/run`` aims at ten minutes. On a machine with 8 cores it took about 13 minutes from a
-clean clone, of which the tests took 7 and the mutants about 5. A machine with 2 cores
-takes longer.
+clean clone, of which the tests took 7 and the mutants about 5. Since then the top-level test
+files share one four-chain build instead of building it four times, pytest hands out tests
+by work stealing, and lint, elab and the mutants run beside the tests instead of after them.
+The time of ``.ci/run`` with these changes has not been measured on 8 cores, so the aim is
+not shown to be met. Limited to 2 cores, it took 39 minutes.
 
 Tests that fail
 ---------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
+No test of ``make test`` fails or is marked as an expected failure.
 
-   * - test
-     - reason
-   * - ``miss_chain_7`` (``dv/units/cfr_stage``)
-     - Seven back-to-back pulses on one generator, each of which must fetch its own first row
-       because the bank changes between them, outrun the slotted row read, and the generator's
-       row queue runs dry (assertion ``a_row_ready``). Six pass. Such a sequence needs a bank
-       switch between every two pulses, which the commit rule of one marker per CFR depth
-       does not allow at the top level, but the stage alone does not exclude it. Marked as an
-       expected failure.
+The CFR stage test ``miss_chain_7`` now drives bank switches closer together than the stage
+accepts, and it passes when the stage's input check (``a_bank_switch_spacing``) stops it.
 
 Weaknesses
 ----------
@@ -84,9 +73,10 @@ These were found while building and testing the units. None of them makes a test
    * - item
      - weakness
    * - capture writer budgets
-     - A writer below its warning line obeys its window budget, so with a budget of 0 the last
-       words of a capture never leave its FIFO and the capture never ends. Software must give
-       each writer a budget of at least 1. Nothing in hardware enforces it.
+     - A writer that has not pushed for four cycles is outside its budget, so the tail of a
+       capture always leaves its FIFO. A writer that pushes below full rate is outside its
+       budget in the gaps between its pushes too, and then takes round-robin turns that its
+       budget would have refused.
    * - capture length change
      - A new length waits until every slot is free and no allocation is requested in that
        cycle, so software must stop starting captures for it to take effect.
@@ -105,9 +95,6 @@ These were found while building and testing the units. None of them makes a test
    * - harness AXI memory
      - The AXI4 subordinate model does not check address alignment, write strobes, cache or
        protection bits, or ID ordering, and it returns responses in order.
-   * - adaptation reader
-     - The adaptation reader of the capture memory is tied idle, so no test has all four
-       requesters active.
    * - CFR targets
      - The PAR and EVM targets are met with thin margins (0.13 dB and 0.55%), and with the
        settings of the test the clipper does most of the reduction. Out-of-band emission after
@@ -119,6 +106,52 @@ These were found while building and testing the units. None of them makes a test
        layout.
    * - PA protection margins
      - The average detector reaches a zero output 31 clocks after the over-power block,
-       against a bound of 32. The top-level PA tests search the PA_CLEAR delay over 1 to 16
-       clocks instead of checking the specified one, and read PA_STATUS and IRQ_RAW only where
-       they have been steady for 16 clocks.
+       against a bound of 32.
+   * - CFR pulse bank switches
+     - A stage keeps its generators supplied with pulse rows only while bank switches reach
+       it at least 512 clocks apart. The chain always meets this, but a stage used on its
+       own must be driven to meet it, and only an assertion checks it.
+   * - coefficient manager unit test
+     - Its NumPy reference of the judge, the damping and the LUT conversion was written
+       together with the RTL. The top-level tests use the independent model
+       (``dv/model/mtp_model/coef.py``), which agrees with it on 200 random layouts, and
+       compare each job's end and baseline with it. A one-ulp error in the 10^0.2 constant of
+       the judge is not caught by any test.
+   * - alignment stages
+     - A few control stages are wider than one 32-bit add: the ``lg()`` priority encoder and
+       shift (65 bits, no carry chain), the delay-step test (a 12-bit subtract and two
+       compares) and the power maximum (two compares into a mux). ``make timing`` meets
+       2.713 ns with them. The power search runs after each pass, which costs about 30
+       clocks a pass, and the Farrow filter has 96 small multipliers (20 x 7 bits).
+   * - Gram accumulators and throughput
+     - The 348 accumulators of 96 bits are flops, because no macro fits their shape. Every
+       stream beat takes ceil(entries / 16) clocks, also a beat that is not a term, and the
+       normalization walks the accumulators twice.
+   * - solver schedule
+     - For M = 24 the pipelines issue in about 5,200 of the 9,434 clocks. Each column still
+       waits for its pivot, reciprocal square root and scaling before the next begins.
+   * - reciprocal square root
+     - The seed table and Newton steps were checked exhaustively over all 2^24 significands
+       on a Python model of the RTL (worst relative error 2^-23.8). The RTL itself is
+       checked on about 9,800 values.
+   * - step error bound
+     - At lambda = 2^-8 the specification's bound on the step is loose (about 1e-3) and
+       would not see one dropped Gram term. The adapt unit test therefore also runs at
+       lambda = 1 and checks the normalized Gram bit-exact at the solver's load port, which
+       is an internal signal.
+   * - closed-loop tests
+     - Each test runs one fixed sequence of jobs. A tone is rejected by the alignment
+       (low confidence or a delay step) before the Gram at top level, and silence fails
+       screening as a flatline, so the pivot test is exercised in the adapt unit test only.
+       The loss check of the four-chain test rests on exports that match, jobs that pass
+       their capture and the design's assertions, not on a comparison of each capture with
+       a model. The layout-change test does not check that no capture straddles the commit
+       marker, the delay step lands within about 128 clocks of sample 1,200, and no test
+       shows a fully dropped capture rejected.
+   * - write-back into the pending struct
+     - When adaptation is switched off, the last good bank number goes into the committed,
+       pending and shadow fields. The pending case has no test.
+   * - LUT write merge
+     - The merge of the manager's and the import's LUT writes at the top level has no unit
+       test. It is exercised by the closed-loop tests only. Verilator reported a false
+       combinational loop through it once, and its ready logic was split since.

@@ -5,25 +5,30 @@ SystemVerilog for one 368.64 MHz clock. Each chain takes two carriers at 122.88 
 upconverts and sums them, cancels their peaks in three stages and a clipper, interpolates to
 737.28 Msps, predistorts with a double-buffered LUT actuator and drives its DAC port with two
 samples per clock. One observation path captures the reference and feedback of one chain at a
-time into a shared capture memory, which software exports over AXI4.
+time into a shared capture memory. Time alignment, an adaptation engine with a single-precision
+Cholesky solver and a coefficient manager turn each capture into a damped, checked LUT update
+for that chain, and software can export captures and import tables over AXI4.
 
 ```
  carrier AXIS x2 --> DUC --> CFR (3 stages + clipper) --> HB x2 --> DPD --> OUT --> DAC port
  (per chain)          ^          ^ pulse banks              |        ^ LUT    |  PA enable, ramp
                       |          |                          |ref     |        |  PA fault
- APB --> CFG ---------+----------+--------------------------+--------+--------+
-          | commands, irq                                   v        | tables
+ APB --> CFG/SCHED ---+----------+--------------------------+--------+--------+
+          | jobs, commands, irq                             v        | LUT writes, bank select
  feedback --> OBS (switch, DC, screen) --> writers --> CAPTURE MEMORY + ARBITER
-                                                                |
-                                                AXI4 manager (export, import)
+                                                          |        |
+                                  ALIGN (correlate, Farrow) <--+        +--> AXI4 manager
+                                       | sums, aligned stream              (export, import)
+                                  ADAPT (basis, Gram, Cholesky) --> COEF (judge, damp, LUT)
 ```
 
 ## Status
 
-This release builds the transmit path with crest reduction and PA protection, the register
-file, and capture with export and table import. Time alignment, the adaptation engine and
-the coefficient manager are not built yet. `doc/known_issues.rst`
-lists what is missing and every test that fails.
+This release builds every unit of the block and runs them at the top level: the transmit path
+with crest reduction and PA protection, the register file, capture with export and table
+import, and the adaptation loop with its scheduler. The coverage, formal and layout targets
+are not written yet. `doc/known_issues.rst` lists what is missing, every weakness found and
+every figure that is not met.
 
 Working now:
 
@@ -43,8 +48,20 @@ Working now:
   drop/saturation marks.
 - Capture memory of 2,048 words of 256 bits with slots, and an arbiter with a deadline stage,
   a windowed bandwidth regulator and a weighted round robin.
-- AXI4 manager: capture export in INCR bursts that never cross 4 KB, and LUT and pulse
-  table import.
+- AXI4 manager: capture export in INCR bursts that never cross 4 KB, and LUT, pulse and
+  coefficient table import.
+- Adaptation job scheduler: per-chain interval timers, round robin over due chains, software
+  job requests, and the next job's capture while the engine works on another chain.
+- Time alignment: coarse delay by 16 complex correlator lanes over up to 512 lags at both ends
+  of the capture, a confidence figure from the peak's sharpness, fine delay at 1/64 sample
+  with a cubic Farrow interpolator, and the gain and NMSE sums.
+- Adaptation engine: basis functions for up to 24 coefficients over memory and cross-term
+  branches, 16 complex MAC lanes with 48-bit accumulators, one shared exponent, and pipelined
+  IEEE single add, multiply and reciprocal square root for the NMSE, the unregularized pivot
+  test and the regularized Cholesky solve.
+- Coefficient manager: NMSE judging with a noise-floor correction and averaging, damping,
+  Horner conversion to LUT entries, bank swap, rollback, three-reject freeze and aborts on PA
+  faults and configuration changes.
 
 ## Layout
 
@@ -54,7 +71,7 @@ Working now:
 | `dv/` | cocotb testbenches, the Python reference model (`dv/model`), the harness (`dv/harness`) and the mutant table |
 | `doc/` | specification in reStructuredText, starting at `doc/index.rst` |
 | `sw/` | register description and the generated C header `sw/include/mtp_dfe_regs.h` |
-| `syn/` | elaboration checks and the per-unit timing script |
+| `syn/` | elaboration checks, the per-unit timing script and the whole-design synthesis |
 | `scripts/` | table and register generators, mutant runner |
 
 ## Build and test
@@ -69,6 +86,7 @@ the macro views used by `make elab`.
 | `make test` | every cocotb and model test under `dv/` through pytest |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
 | `make timing` | per-unit synthesis and setup timing before layout (not part of CI) |
+| `make synth` | whole-design synthesis with the RAM macros, and setup timing of the one-chain build (not part of CI) |
 | `.ci/run` | installs the Python packages into a virtual environment and runs lint, elab, test and the mutants, ending with a count line |
 
 The test command of CI is `bash .ci/run`.
@@ -90,11 +108,56 @@ Every figure below was measured by `make test` on the current RTL, in the test n
 | DAC output at zero after a peak or average over-power | within 32 clocks | 27 and 31 clocks | `dv/tests/test_top_pa.py` |
 | capture samples lost at full load | none | none | `dv/tests/test_top_capture.py`, `full_load_window_*` |
 | export share per window at full load | within 2% of the window | exactly the budget in 20 windows of 256 and 5 of 4,096 | `dv/tests/test_top_capture.py`, `full_load_window_*` |
+| ACLR after three adaptation cycles, two NR carriers through the CFR | >= 45 dBc | 49.35 dBc (33.87 before, then 43.65 and 48.18) | `dv/tests/test_top_adapt.py`, `predistortion_target` |
+| worst true NMSE step of a committed update, 30 dB feedback SNR, saturated, dropped and misaligned captures | <= 1 dB worse | 0.34 dB worse, over 12 jobs with 6 updates | `dv/tests/test_top_adapt.py`, `robustness_noise_and_impairments` |
+| capture samples lost, alignment job beside full-load export | none | none, export share within 1 word of the budget per window | `dv/tests/test_top_align.py` |
+| four chains adapting while export saturates | every chain served in round robin | jobs ended in the order 0, 1, 2, 3, 0 with 220 exports intact | `dv/tests/test_top_adapt_four.py` |
 
 `make timing` synthesizes each unit on its own at the ASAP7 slow corner and times it with
 OpenSTA against 2.713 ns. Every unit meets it, the CFR with the least slack (835 ps, one
 pulse-tap multiply in a generator) and then the DUC (968 ps, one coefficient multiply). These figures are before layout, with no wire load and an ideal
 clock, and paths between units are not timed.
 
-The predistortion and robustness targets cannot be measured until the adaptation is built.
+`make synth` reads the one-chain build whole into Yosys with slang, keeps one level of
+hierarchy per unit, puts every array over 4,096 bits into a fakeram macro, maps to the ASAP7
+RVT cells at the slow corner, and times the netlist with OpenSTA against 2.713 ns. Every path
+between registers and macros is timed, paths between units included, on data pins only and
+with no input or output delays. Time alignment, the adaptation engine and the coefficient
+manager are not in the build. The four-chain build is started too, but it was stopped after
+40 minutes before technology mapping, so it has no figures yet.
+
+| unit | cells | macros | area (µm²) |
+|---|---:|---:|---:|
+| CFG | 24,984 | 0 | 3,811.9 |
+| DUC | 177,396 | 0 | 21,155.3 |
+| CFR | 362,684 | 9 | 58,972.0 |
+| DPD | 389,036 | 0 | 50,769.3 |
+| OUT | 23,377 | 0 | 2,850.1 |
+| OBS | 30,911 | 0 | 4,056.0 |
+| CAP | 23,311 | 8 | 25,412.0 |
+| DMA | 11,396 | 0 | 1,624.6 |
+| top level | 8 | 0 | 1.0 |
+| total | 1,043,103 | 17 | 168,652.3 |
+
+Every data path meets 2.713 ns, the worst with 913.7 ps of slack (a pulse-tap multiply in a
+CFR generator). The paths that start at the reset synchronizer fail by up to 22.2 ns,
+because before placement one unbuffered net carries the reset to every flop that has one and
+to the logic that uses it as data, so `make synth` ends with an error (see
+`doc/known_issues.rst`). Before the capture tail rule was added, the same run gave the same
+worst data-path slack and a total within 130 cells and 13 µm² of these figures.
+
+The adaptation jobs of `predistortion_target` adapt branches 0, 1 and 2 with orders 4, 2 and
+2 (8 coefficients), mu = 1, lambda = 2^-20 and a lag range of 512, on 2,048-sample captures.
+Each took 76,043 clocks from its capture start (ADAPT_CYCLES), and the first one, which only
+measures the NMSE, took 65,801. The step counts below were measured in the unit tests, with
+the configuration named.
+
+| step | clocks | budget | test |
+|---|---|---|---|
+| alignment, 512 lags at both ends, N = 2,048 | 64,705 | about 70,000 | `dv/units/align`, `first_cycle_job_and_clock_count` |
+| Gram accumulation, 24 coefficients, N = 2,048 | about 45,000 (22 a sample) | about 45,000 | `dv/units/adapt`, `solve_nr_captures` |
+| both factorizations and the substitutions, 24 coefficients | 9,434 | under 25,000 | `dv/units/solve` |
+| whole solve task, 24 coefficients, N = 2,048 | 55,345 | | `dv/units/adapt`, `solve_nr_captures` |
+| update (damping, 512 LUT entries, swap) | 1,168 to 5,360 | about 3,000 | `dv/units/coef` |
+
 Layout has not been run, see `doc/known_issues.rst`.
