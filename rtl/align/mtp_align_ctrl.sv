@@ -437,7 +437,6 @@ module mtp_align_ctrl
       coarse_tag_q <= '0;
       last_pass_q <= 1'b0;
       first_pass_q <= 1'b0;
-      lag_q <= '0;
       lag_end_q <= '0;
       conf_q <= '0;
       conf_end_q <= '0;
@@ -477,7 +476,6 @@ module mtp_align_ctrl
               fb_first_q <= IndexW'(StartFirst);
               coarse_tag_q <= '0;
               first_pass_q <= 1'b1;
-              lag_q <= '0;
               lag_end_q <= '0;
               conf_q <= '0;
               conf_end_q <= '0;
@@ -548,7 +546,6 @@ module mtp_align_ctrl
             if (power_conf_valid) begin
               first_pass_q <= 1'b1;
               if (search_q == SearchStart) begin
-                lag_q  <= LagW'(power_best);
                 conf_q <= power_conf;
                 if (power_conf < threshold_q) begin
                   cause_q <= CauseConfidence;
@@ -606,6 +603,13 @@ module mtp_align_ctrl
           default: state_q <= StIdle;
         endcase
       end
+    end
+  end
+
+  // Start lag, a data register loaded before every use
+  always_ff @(posedge clk) begin
+    if (!end_job && state_q == StConf && power_conf_valid && search_q == SearchStart) begin
+      lag_q <= LagW'(power_best);
     end
   end
 

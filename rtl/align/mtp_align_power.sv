@@ -293,6 +293,23 @@ module mtp_align_power
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !running_q && valid_q == '0);
 
+  // Searches in flight, counted for the checks below only
+  logic [1:0] searches_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      searches_q <= '0;
+    end else begin
+      searches_q <= searches_q + 2'(start) - 2'(done);
+    end
+  end
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> searches_q != '0);
+
   a_finish_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) finish |-> !running_q && valid_q == '0);
 

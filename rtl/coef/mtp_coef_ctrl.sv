@@ -414,11 +414,17 @@ module mtp_coef_ctrl
     end
   end
 
+  // Layout of the job, a data register loaded at acceptance before any use
+  always_ff @(posedge clk) begin
+    if (state_q == JobIdle && job_valid && job_ready) begin
+      basis_q <= basis[job.chain];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= JobIdle;
       job_q <= '0;
-      basis_q <= '0;
       align_q <= '0;
       gain_q <= '0;
       abort_q <= 1'b0;
@@ -434,7 +440,6 @@ module mtp_coef_ctrl
 
       if (state_q == JobIdle && job_valid && job_ready) begin
         job_q <= job;
-        basis_q <= basis[job.chain];
         // A transmit change in the accepting clock already aborts the job
         abort_q <= tx_change[job.chain];
         abort_sent_q <= 1'b0;
