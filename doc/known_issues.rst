@@ -46,12 +46,13 @@ timed on their own by ``make timing``.
 Continuous integration time
 ---------------------------
 
-``.ci/run`` aims at ten minutes. On a machine with 8 cores it took about 13 minutes from a
-clean clone, of which the tests took 7 and the mutants about 5. Since then the top-level test
-files share one four-chain build instead of building it four times, pytest hands out tests
-by work stealing, and lint, elab and the mutants run beside the tests instead of after them.
-The time of ``.ci/run`` with these changes has not been measured on 8 cores, so the aim is
-not shown to be met. Limited to 2 cores, it took 39 minutes.
+``.ci/run`` aims at ten minutes. On a clean clone with an empty HOME, on a machine with 8
+cores, it took 1,163 seconds (about 19 minutes) and ended with 308 passed and 0 failed. One
+unit synthesis ran on the same machine at the time. The tests alone took 19 minutes with the
+mutants beside them, and the longest single tests are the four-chain adaptation test (about
+12 minutes with its build), the CFR target test and two full-load capture tests (about 10
+minutes each). The aim is missed. Limited to 2 cores, an earlier run without the adaptation
+tests took 39 minutes.
 
 Tests that fail
 ---------------

@@ -115,7 +115,10 @@ Every figure below was measured by `make test` on the current RTL, in the test n
 
 `make timing` synthesizes each unit on its own at the ASAP7 slow corner and times it with
 OpenSTA against 2.713 ns. Every unit meets it, the CFR with the least slack (835 ps, one
-pulse-tap multiply in a generator) and then the DUC (968 ps, one coefficient multiply). These figures are before layout, with no wire load and an ideal
+pulse-tap multiply in a generator) and then the DUC (968 ps, one coefficient multiply). The
+adaptation units meet it too: time alignment with 1,052.7 ps (a correlator lane), the
+adaptation engine with 942.7 ps (a mantissa multiply in the NMSE task) and the coefficient
+manager with 1,457.2 ps. These figures are before layout, with no wire load and an ideal
 clock, and paths between units are not timed.
 
 `make synth` reads the one-chain build whole into Yosys with slang, keeps one level of
