@@ -42,7 +42,27 @@ Unit tests
        the export share in every window
    * - ``dv/units/dma``
      - every export region and length, outstanding bursts, refusals, write and read errors,
-       LUT import, reset in a transfer
+       LUT and coefficient import, reset in a transfer
+   * - ``dv/units/align``
+     - results and aligned stream bit-exact with the model over lag ranges 0 to 1023, delays
+       0 to 511, all 64 phases and N = 2,048 to 8,192, with marks, noise and grant gaps; delay
+       steps at sample 1,200 (R2-1, R3-1), noise-only and flatline feedback, idle after a
+       reject (R3-3), aborts in every pass, reset in a job, a job in the first cycle after reset
+   * - ``dv/units/fp``, ``dv/units/nmse``, ``dv/units/solve``
+     - add, multiply, reciprocal square root and conversions against NumPy float32 with
+       flush, special values and every corner class; the NMSE task against float64; the
+       solver against a float64 Cholesky within the stated bound, pivots just above and below
+       the threshold, rank-one and zero matrices, aborts, reset mid-solve
+   * - ``dv/units/adapt``
+     - normalized Gram bit-exact at the solver's load port, the step within its bound, 1 to 24
+       coefficients and all 255 branch patterns with the cross term d = 0 beside tap 0
+       (R2-3), tone and silence rejected at the pivot test (DR-6), layouts out of range,
+       aborts at 11 points, reset mid-solve, the first access after reset
+   * - ``dv/units/coef``
+     - judge cases and their one-ulp edges, damping and LUT entries bit-exact with a NumPy
+       reference, bank swap and rollback, three rejects to freeze and unfreeze, aborts in
+       every step, a commit change at acceptance, import and readback, reset in a job, random
+       jobs
 
 Top-level tests
 ---------------
@@ -74,6 +94,12 @@ Top-level tests
        gain commit with a trial on air (DR-4), gain commit during correlation (R2-6),
        adaptation off in the update step (R2-4), over-power and three failed captures during a
        trial (DR-1), reset in a job with an access in the first cycle after reset
+   * - ``dv/tests/test_top_align.py``
+     - an alignment job on the one-chain build beside full-load writers and export: no sample
+       lost, export share per window, alignment registers equal to the model
+   * - ``dv/tests/test_top_sched.py``
+     - adaptation registers after reset, rejects to freeze and unfreeze, the capture-length
+       gate of the scheduler
    * - ``dv/tests/test_top_adapt_four.py``
      - four chains adapting while exports of a held slot run back to back, with every export
        intact and the jobs in round robin
@@ -97,8 +123,6 @@ Planned
      - 30 dB feedback SNR, unchanged bank and a bank 2 dB worse, judged over several
        captures (R2-2, DR-5)
    * - adaptation
-     - cross term with d = 0 beside memory tap 0, solve not singular (R2-3)
-   * - adaptation
      - a capture in flight across the marker of a transmit commit with adaptation on, at top
        level (the discard itself is covered by ``commit_marker_discards_capture``)
    * - adaptation
@@ -106,8 +130,6 @@ Planned
        before the Gram, so no top-level case sees ``CausePivot``
    * - capture
      - capture length change while the engine owns a slot (DR-7)
-   * - CFR
-     - PAR at 0.01% CCDF and EVM per carrier on two-carrier NR signals
    * - formal
      - SymbiYosys proofs of bank atomicity and of the arbiter's no-loss and deadline
        properties at top level
