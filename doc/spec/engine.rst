@@ -138,10 +138,10 @@ With ``g = conj(G) * rcp(|G|^2)``, the inverse gain,
 ``b[i] = U'[i] - g * Y'[i]``
 
 which is the correlation of the basis with the error ``ua - y/G``. The regularized matrix
-``A'' = A' + lambda * amax * I`` is factorized in the same way, with the same pivot test against
-the same ``amax``, which for ``lambda >= tau`` fails only on non-finite values. Forward substitution ``z = L^-1 b`` and back
-substitution ``delta = L^-H z`` give the step, using the ``s_j`` of the factorization instead of
-a divide:
+``A'' = A' + lambda * amax * I`` is factorized in the same way, with the same pivot test
+against the same ``amax``, which for ``lambda >= tau`` fails only on non-finite values.
+Forward substitution ``z = L^-1 b`` and back substitution ``delta = L^-H z`` give the step,
+using the ``s_j`` of the factorization instead of a divide:
 
 ``z[i] = (b[i] - sum over k < i of L[i][k] z[k]) * s_i``
 
