@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := mtp_dfe mtp_dfe_1ch
 
-.PHONY: all lint test elab timing synth tables regs clean
+.PHONY: all lint test formal elab timing synth tables regs clean
 
 all: lint test elab
 
@@ -17,6 +17,10 @@ lint-%:
 
 test:
 	MTP_BUILD=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -q dv
+
+formal:
+	TMPDIR=/tmp $(PYTHON) scripts/formal.py --build $(abspath $(BUILD))/formal --jobs $(JOBS) \
+	  $(if $(PROOFS),--only $(PROOFS))
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -1186,3 +1186,298 @@ operations of Horner's rule, cross branches starting at power 1, the damped upda
 judging cases: the first measurement, the 1 dB edge of the baseline pair, acceptance, rollback
 and an undecided trial that holds after eight captures, the three-sigma rule on each side, a
 non-finite capture, three rejects freezing on the last good bank, and a transmit change.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof under ``dv/formal`` through ``scripts/formal.py``.
+Each proof has its own folder ``dv/formal/<proof>`` with the task ``<proof>.sby``, the wrapper
+``mtp_fv_<proof>``, which is the only top of the task, and ``bug.tsv``. The wrapper instantiates
+the RTL as it is, read with ``SYNTHESIS`` defined, and drives the other side of every interface
+from free inputs that obey only the interface rules of the specification. Yosys takes only
+immediate assertions, so the properties are written that way in clocked blocks of the wrapper.
+The properties, apart from the lemmas that only help the induction, also run in Verilator
+during ``make test`` as concurrent assertions at the end of the RTL module they speak of.
+
+The script runs each task in ``$(BUILD)/formal/<proof>/proof``, ``JOBS`` at a time, with a
+wall-clock limit of 900 s per run. Then it copies ``rtl/`` and ``dv/formal`` to
+``$(BUILD)/formal/<proof>/bug``, applies the one row of ``bug.tsv`` (file, line, old text, new
+text) to the copy and runs the task again. The bug counts as caught only when sby reports FAIL
+with a counterexample trace from reset. A failed induction step alone ends in UNKNOWN and does
+not count. A proof that ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT or ERROR), a bug that
+is not caught, or a ``bug.tsv`` whose old text is not on its line fails the target. The script
+prints one line per run and writes the same lines to ``$(BUILD)/formal/summary.tsv``.
+``make formal PROOFS="cap_arb cap_progress"`` runs only the named proofs.
+
+Yosys checks an assertion of a clocked block one step after the cycle it describes, so a
+counterexample at step 4 is a violation in cycle 3, where cycle 0 is the reset cycle.
+
+The run times below were measured by ``make formal`` with ``JOBS=2``, each proof on its own
+(``PROOFS=...``), on a machine that was loaded by other runs.
+The bugs in the last column are deliberate test bugs. They are applied to the copy of ``rtl/``
+only and are never a switch in the product.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 16 12 10 6 24
+
+   * - proof
+     - properties
+     - sizes
+     - depth
+     - engine
+     - time, s
+     - deliberate test bug
+   * - ``cap_arb``
+     - No reference or feedback word is dropped or written twice, and each is written at its
+       own address with its own data. No writer level goes above 3 and no push meets a full
+       FIFO. An urgent writer is granted in that cycle or the next. One grant per cycle, only
+       to a requester, and to a reader only within its budget. One RAM macro enabled per cycle
+       and one read response per cycle.
+     - FIFO depth 4, 2,048 words in eight macros, every configuration field free, data 8 bits
+     - unbounded, k-induction with k = 8
+     - smtbmc yices
+     - 5.5
+     - ``mtp_cap.sv``: the reference FIFO is also popped on a feedback grant. Caught by
+       ``lemma_pending`` at step 4.
+   * - ``cap_progress``
+     - A reader that keeps requesting while it is within its budget is granted by its 50th
+       cycle, and a writer with words in its FIFO by its 115th.
+     - shipped sizes, with the window and grant counters cut to free values
+     - unbounded, k-induction with k = 10
+     - smtbmc yices
+     - 67.1
+     - ``mtp_cap_arb.sv``: the round robin searches from requester 0 instead of ``ptr``.
+       Caught by ``lemma_behind`` at step 4.
+   * - ``lut_banks``
+     - No LUT write lands in the bank of a pair between its entry and its read stage. Both
+       lanes of all eight branches carry the pair's bank. An owned select is on air two clocks
+       after it changes. No write is taken for the bank on air or the owned select. An update
+       starts on, and keeps to, the inactive bank of an owned select. The merge passes one
+       source to one chain with its own payload, and grants a passed-over manager write in the
+       next clock.
+     - 2 chains with two full-size predistorters, manager controller at 4 chains, marker 4
+       clocks after a commit
+     - unbounded
+     - abc pdr
+     - 32.5
+     - ``mtp_dpd.sv``: the owned select is left out of the busy rule of the write port.
+       Caught by ``a_not_owned`` at step 3.
+   * - ``coef_jobs``
+     - A job ends once while it is open, and the next is accepted only after that end. The
+       slot is released with the end, for the job's own slot and chain. An aborted job ends
+       with the abort end and no swap, within 19 clocks with the unit bounds of the harness.
+     - 2 chains at the ports, controller at 4 chains, alignment idle within 6 clocks and the
+       engine's abort within 4 clocks of an abort
+     - unbounded
+     - abc pdr
+     - 48.1
+     - ``mtp_coef_ctrl.sv``: the end state is held while a job is offered. Caught by
+       ``a_end_of_open_job`` at step 4.
+   * - ``pulse_banks``
+     - No pulse row is written into a bank that a generator holds, that the stage applies,
+       or that the committed or pending configuration of a chain with CFR on selects. Every
+       row request names the bank of its pulse and is read while the pulse holds the bank. A
+       pulse keeps the bank of its peak's sample to its last tap, and a pulse that takes row 0
+       from the stage's copy gets a copy made after the last write of that row.
+     - 1 chain, stage 0 with 8 generators, 32 rows and 2 banks (the shipped sizes)
+     - unbounded, k-induction with k = 12
+     - smtbmc yices
+     - 9.3
+     - ``mtp_cfg_banks.sv``: the import check ignores the bank selection. Caught by
+       ``import_not_pending`` at step 6.
+   * - ``cap_slots``
+     - An allocation takes only a free slot that exists, and succeeds whenever one does.
+       ``slot_free`` is exactly the set of existing slots with no owner. Every memory write
+       lands in the capturing slot at its own length and in no slot that a holder or an export
+       still owns, each at its own length, which covers a length change (DR-7). An owned slot
+       keeps the length in force.
+     - 1 chain, 4 slots, 2,048 words, lengths 0 to 2
+     - unbounded, k-induction with k = 6
+     - smtbmc yices
+     - 4.3
+     - ``mtp_cap_slots.sv``: the capture length loads while slots are owned. Caught by
+       ``capture_slot`` and ``length_held`` at step 5.
+
+Capture memory proof
+~~~~~~~~~~~~~~~~~~~~
+
+``mtp_fv_cap_arb`` instantiates ``mtp_cap`` with both writer FIFOs, the arbiter, the access
+pipeline and the slot logic. The eight RAM instances map to the ``fakeram7_256x256`` macro, which
+the task reads as a black box and cuts, so their read data is free. The writes are observed at
+the macro ports (``en``, ``we``, ``addr``, ``wdata``). The environment assumes only the rules
+below, and ``arb_cfg`` and ``cap_len`` are free in every cycle.
+
+* Each writer pushes at most once in any four cycles, not in the reset cycle, with ``write``
+  set and an address in its own region.
+* Reader requests have ``write`` clear and stay valid and unchanged until granted.
+* A capture end names a slot with the capture flag, and an export release a slot with the
+  export flag.
+
+We follow one word per writer. The wrapper counts the words of each writer that were pushed
+and have not reached a macro yet (``pending_q``). A write in cycle t belongs to the writer
+granted in cycle t - 1. The free input ``pick`` marks one push, the first in which it is high,
+and the choice is then frozen, which is the same as a free word index fixed at reset. At that
+push the wrapper stores the word and the number of older words still pending (``ahead_q``).
+Every later write of the same writer counts ``ahead_q`` down, and the write that finds it at
+zero must carry the stored address and data. A write without a pending word fails
+``write_pushed``. For example, if the reference FIFO holds two words and the access register a
+third when the tracked word is pushed, ``ahead_q`` is 3 and the fourth reference write after the
+push must be the tracked word. A dropped word makes a younger word arrive in its place, and a
+word written twice arrives where the next word was expected, so both fail for some choice of
+``pick``.
+
+k-induction closes with the lemmas below, which are proven with the rest. The task runs 8
+steps, more than the induction needs, so that the base case reaches the counterexample of the
+test bug.
+
+* ``lemma_pending``: the pending count is the FIFO level plus one if the writer was granted in
+  the previous cycle.
+* ``lemma_pointers``: the FIFO write pointer is the read pointer plus the level.
+* ``lemma_in_access``, ``lemma_in_fifo``: a tracked word that is not written yet is in the
+  access register or in FIFO entry ``read_ptr + ahead_q``.
+* ``lemma_access_write``: the access register holds a write exactly when a writer was granted
+  in the previous cycle.
+
+FIFO depth, warning line, memory layout and configuration fields are the shipped ones. Only
+the data is narrowed, to 8 bits through the ``req_t`` type parameter, because the unit never
+looks at ``wdata``. Every data bit moves through the same FIFO entry, head multiplexer and access
+register under the same pointers and grants, so the proof of 8 bits holds for each of the 256.
+
+In simulation the same checks run in ``mtp_cap``. A shadow queue per writer takes each pushed
+word, and each write of that writer at the macro ports must match the head of the queue
+(``a_write_in_order``, ``a_write_pushed``, ``a_words_pending``, ``a_write_granted``,
+``a_one_macro``). The level, overflow and deadline properties are the arbiter's own
+``a_*_level_bound``, ``a_*_no_overflow`` and ``a_*_urgent_served``.
+
+Grant progress proof
+~~~~~~~~~~~~~~~~~~~~
+
+A reader waits in a cycle when it requests, is not blocked by its budget (the arbiter's
+``blocked``) and is not granted. A writer waits when its level is not 0 and it is not granted.
+``mtp_fv_cap_progress`` counts the waiting cycles in a row and asserts that a reader never
+waits more than 49 of them and a writer never more than 114. So a reader within its budget is
+granted by its 50th cycle and a writer with words by its 115th. Both bounds come from the
+arguments below, not from a run.
+
+Every waiting cycle of a reader grants someone else, because the reader is a candidate. Writer
+w is granted at most its level at the start of the wait (3 or less) plus its pushes, and it
+pushes at most once in four cycles, so the writers take at most 6 + (n + 3)/2 grants in a wait
+of n cycles. While the waiting reader has no credit, the other reader wins only with its own
+credit, so at most 15 times. Then a new round starts, which can grant the other reader once and
+gives the waiting reader credit that it keeps until it wins. After that the other reader wins at
+most once more, because the pointer then lies past it and the waiting reader comes first. So
+n <= 6 + (n + 3)/2 + 17, which gives n <= 49.
+
+A waiting writer is never granted, so its level only grows, and it pushes at most twice before
+it becomes urgent. It is not a candidate only while it is blocked outside its tail, which is at
+most the 4 cycles after its last push before the wait and the 4 cycles after each push in the
+wait, so at most 12 cycles. In every other cycle someone else is granted. The other writer takes
+at most 3 + (n + 3)/4 of them. The readers take at most their credit at the start (15 each)
+before the writer holds credit, and one grant in the new round. After that each grant to a
+reader moves the pointer closer to the writer, and the pointer can move past the writer only in
+a cycle in which the writer is not a candidate, so the readers take at most 3 + 3 x 12 more.
+This gives n <= 12 + 3 + (n + 3)/4 + 30 + 1 + 39, so n <= 114. Since a level never exceeds 3, a
+word has at most two older words ahead of it, so it is granted within 3 x 115 cycles of its push
+and written one cycle later. That last step is this argument only, and no assertion checks it.
+
+The wrapper splits the grants of a wait into these kinds and asserts each limit as a lemma
+(``lemma_every_cycle``, ``lemma_*_level``, ``lemma_push_*``, ``lemma_peer_*``, ``lemma_idle``,
+``lemma_before*``, ``lemma_keep_credit``, ``lemma_no_credit_yet``, ``lemma_one_renew``,
+``lemma_one_after``, ``lemma_behind``, ``lemma_pointer``), and k-induction closes at k = 10.
+
+The task cuts ``win_count_q`` and ``used_q`` of the arbiter to free values in every cycle. This
+only adds behaviour, because the budget test then sees any count, and it keeps the solver away
+from the 13-bit counters. Only the push spacing is assumed. The reader, slot and address rules
+do not reach the arbiter, and leaving them out also only adds behaviour. Every size is the
+shipped one. In simulation the same bounds are ``a_granted_in_time`` in ``mtp_cap_arb``.
+
+Limits of the capture proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The RAM read data is free, so read data and the read latency are not proven. Only one
+  response per cycle is.
+* Reset is asserted in the first cycle only. Reset in mid-traffic is not covered.
+* That a pushed word is written within 3 x 115 + 1 cycles follows from the writer bound by
+  the argument above. No assertion follows one word that far.
+* The progress property takes the budget test from the arbiter's own ``blocked`` signal, and
+  the budget count itself (at most B round-robin grants in a window) is not proven formally.
+* Both deliberate test bugs are caught by a lemma in an early cycle, before the headline
+  property fails. The headline assertions were shown to fail only in runs by hand on copies,
+  which ``make formal`` does not repeat. With the write data of the access register taken
+  from the feedback FIFO head on a reference grant, ``tracked_data`` failed at step 4. With
+  the lemmas removed and the bug of ``cap_arb`` applied, a BMC of depth 16 failed on
+  ``tracked_data`` at step 8. With the bound lowered to 10 cycles, a BMC of depth 24 failed
+  on the reader bound at step 12.
+* The tracked word comparison covers the 8 data bits of the narrowed request type.
+
+LUT bank proof
+~~~~~~~~~~~~~~
+
+``mtp_fv_lut_banks`` wires the coefficient manager, the LUT write merge and two predistorters
+as the top level does. Time alignment, the engine and the import are free within their
+handshake rules. The configuration changes only at a commit with no marker in flight, its
+marker reaches the predistorters 4 clocks later, and a write-back copies the owned select into
+the bank field in the next clock. The import may name any bank at any time and holds its write
+until it is taken, so the result does not rest on the register file's refusals. The manager
+and an import writing at once under backpressure are reachable in this harness: a copy whose
+merge ignores the manager's grant fails ``a_one_source``.
+
+The predistorter has no size parameters, so it runs at full size. Its datapath (LUT contents,
+multipliers, sums) lies outside the cone of every property and is not checked. The result
+carries over to four chains because each predistorter and each chain's decode in the merge
+stand alone, and the manager's controller is built for four chains in both. With a marker lead
+of 2 clocks the deliberate bug is not caught, because the marker makes the bank busy at once,
+so the harness uses 4. ``a_write_inactive`` (the manager never requests a write to its own
+active bank) runs in simulation only, because PDR did not close it in about 5 minutes.
+
+Coefficient job proof
+~~~~~~~~~~~~~~~~~~~~~
+
+``mtp_fv_coef_jobs`` runs the whole coefficient manager against free jobs, chain events and LUT
+backpressure. Time alignment and the engine are ready exactly while idle, answer each request
+once, give an aborted result in the clock after an abort, and go idle within A and E clocks of
+an abort. Multiply-add results, store reads, judge comparisons and the store's init flag are
+cut to free values, so every verdict is possible. Two properties carry design invariants in the
+same assertion (the in-flight count of the damping and the chain state), because PDR did not
+close without them in 15 minutes.
+
+With A = 6 and E = 4 the abort ends within 19 clocks, and 18 fails at step 130 on the drain of
+the LUT conversion. Runs by hand with A = 30 and with E = 30 proved 30 and 33, and 32 failed, so
+the bound of the design is max(A, E + 3, 19). With the figures of the specification this is
+max(1,100 + g, 203, 19), where g is the wait of time alignment for its last read grant, so the
+1,200-clock abort limit of the specification holds while g is at most 100 clocks. That every
+accepted job ends is proven only after an abort. Without one it rests on the units answering,
+which the specifications do not bound. ``a_abort_no_write`` runs in simulation only.
+
+Pulse bank proof
+~~~~~~~~~~~~~~~~
+
+``mtp_fv_pulse_banks`` combines the commit and bank-validity logic of the register file for
+one chain, one CFR stage with its eight generators, and its pulse store. Commits are free but
+follow the register rules: none while the pending struct is occupied, none that makes a chain
+with CFR on select an invalid pulse bank, and none in the cycle of an import start. The marker
+reaches the stage after a delay between 1 and 600 clocks that the solver picks. Import rows are
+free, but only while a pulse import runs and only into its bank. The generator, row and bank
+counts are package constants, so the proof runs at the shipped sizes. Stages 1 and 2 and chains
+1 to 3 differ only by index. The power comparisons of the peak qualifier are cut to free values,
+and the data paths are not in the model.
+
+The proof assumes that a generator's row queue never runs dry (``a_row_ready`` in simulation).
+The Transmit path specification argues this from the 512-clock spacing of bank switches, and
+the proof does not. ``import_not_pending`` has no concurrent form, because ``mtp_cfg_banks`` does
+not see whether the pending struct enables CFR on the chain. The LUT and coefficient inputs of
+the register file are tied off in this task.
+
+Capture slot proof
+~~~~~~~~~~~~~~~~~~
+
+``mtp_fv_cap_slots`` contains the observation path of one chain as the writer and the whole
+capture memory with its FIFOs, arbiter and slots. Holder releases, export acquires, readers
+and every configuration field are free in every cycle, and an export releases only a slot it
+owns. An owner model follows the command table of the Capture specification and keeps each
+slot's length at allocation. The deliberate bug is caught by ``length_held`` and
+``capture_slot`` rather than by a word clash, because a clash needs a finished capture of about
+1,030 clocks, past the base case, while the induction step covers it. The word-level checks
+(``write_in_capture``, ``write_not_owned``) have no concurrent form, because ``mtp_cap_slots``
+sees no addresses.

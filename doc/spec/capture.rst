@@ -330,7 +330,7 @@ which the first fact rules out.
 With these two facts, depth 4 and a warning line of one free entry are enough, and a FIFO
 never overflows. Note that two urgent writers are then always both at level 3, so the level
 comparison of step 2 never decides in practice and the tie rule does. Both facts are
-asserted in the arbiter, and the cap unit tests also prove them on the arbiter with
+asserted in the arbiter, and ``make formal`` proves them on the whole capture memory with
 SymbiYosys, with free reader requests, configuration and pushes. Both writers at full rate
 take half of the memory, and the readers get the rest.
 

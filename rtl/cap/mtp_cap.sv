@@ -288,6 +288,92 @@ module mtp_cap
 
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) !(adapt_rsp_valid && exp_rsp_valid));
+
+  // Writer words in order
+  // Every pushed word is queued here and must be the next write of its writer at the macro
+  // ports, so a dropped, repeated or misplaced word fails. A write in cycle t belongs to the
+  // writer granted in cycle t - 1.
+  localparam int unsigned Writers = 2;
+  localparam int unsigned ShadowW = $clog2(FifoDepth + 2);
+
+  logic [Macros-1:0] macro_enable;
+  logic [Macros-1:0] macro_write;
+  logic [Macros-1:0][CapAddrW-1:0] macro_addr;
+  logic [Macros-1:0][CapWordW-1:0] macro_wdata;
+  logic [CapAddrW-1:0] write_addr;
+  logic [CapWordW-1:0] write_data;
+  logic [Writers-1:0] writer_push;
+  req_t [Writers-1:0] writer_word;
+  logic [Writers-1:0] writer_granted_q;
+  logic [Writers-1:0] writer_write;
+  logic [Writers-1:0][ShadowW-1:0] shadow_count_q;
+  req_t [Writers-1:0][FifoDepth:0] shadow_q;
+
+  for (genvar m = 0; m < Macros; m++) begin : g_port
+    assign macro_enable[m] = g_macro[m].u_ram.en;
+    assign macro_write[m]  = g_macro[m].u_ram.en && g_macro[m].u_ram.we;
+    assign macro_addr[m]   = {MacroSelW'(m), g_macro[m].u_ram.addr};
+    assign macro_wdata[m]  = g_macro[m].u_ram.wdata;
+  end
+
+  always_comb begin
+    write_addr = '0;
+    write_data = '0;
+    for (int unsigned m = 0; m < Macros; m++) begin
+      if (macro_write[m]) begin
+        write_addr = write_addr | macro_addr[m];
+        write_data = write_data | macro_wdata[m];
+      end
+    end
+  end
+
+  assign writer_push  = {fb_push_valid, ref_push_valid};
+  assign writer_word  = {fb_push, ref_push};
+  assign writer_write = writer_granted_q & {Writers{macro_write != '0}};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writer_granted_q <= '0;
+      shadow_count_q   <= '0;
+    end else begin
+      writer_granted_q <= {grant[ReqFb], grant[ReqRef]};
+      for (int unsigned w = 0; w < Writers; w++) begin
+        shadow_count_q[w] <= shadow_count_q[w] + ShadowW'(writer_push[w])
+            - ShadowW'(writer_write[w]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned w = 0; w < Writers; w++) begin
+      if (writer_write[w]) begin
+        for (int unsigned i = 0; i < FifoDepth; i++) begin
+          shadow_q[w][i] <= shadow_q[w][i+1];
+        end
+      end
+      if (writer_push[w]) begin
+        shadow_q[w][shadow_count_q[w]-ShadowW'(writer_write[w])] <= writer_word[w];
+      end
+    end
+  end
+
+  a_one_macro :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(macro_enable));
+
+  a_write_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (macro_write != '0) == (writer_granted_q != '0));
+
+  for (genvar w = 0; w < Writers; w++) begin : g_word_order
+    a_write_pushed :
+    assert property (@(posedge clk) disable iff (!rst_n) writer_write[w] |-> shadow_count_q[w] != '0);
+
+    a_write_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        writer_write[w] |-> write_addr == shadow_q[w][0].addr && write_data == shadow_q[w][0].wdata);
+
+    a_words_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) shadow_count_q[w] <= ShadowW'(FifoDepth));
+  end
 `endif
 
 endmodule

@@ -235,6 +235,41 @@ module mtp_cap_arb
 
   a_exp_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant[ReqExport] && blocked[ReqExport]));
+
+  // Grant progress
+  // A reader that keeps requesting within its budget is granted by its 50th cycle, and a
+  // writer with words in its FIFO by its 115th.
+  localparam int unsigned ReaderBound = 50;
+  localparam int unsigned WriterBound = 115;
+  localparam int unsigned WaitW = $clog2(WriterBound);
+
+  logic [CapRequesters-1:0] waiting;
+  logic [CapRequesters-1:0][WaitW-1:0] wait_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < CapRequesters; r++) begin
+      waiting[r] = req[r] && !grant[r];
+    end
+    waiting[ReqAdapt]  = waiting[ReqAdapt] && !blocked[ReqAdapt];
+    waiting[ReqExport] = waiting[ReqExport] && !blocked[ReqExport];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < CapRequesters; r++) begin
+        wait_q[r] <= waiting[r] ? wait_q[r] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < CapRequesters; r++) begin : g_progress
+    localparam int unsigned Bound = (r == ReqRef || r == ReqFb) ? WriterBound : ReaderBound;
+
+    a_granted_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting[r] |-> wait_q[r] < WaitW'(Bound - 1));
+  end
 `endif
 
 endmodule

@@ -126,6 +126,37 @@ module mtp_cap_slots
 
   a_eff_len_valid :
   assert property (@(posedge clk) disable iff (!rst_n) eff_len_q <= LenLongest);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_ok |-> exists[alloc_slot] && !owned[alloc_slot]);
+
+  a_export_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exp_acquire_ok |-> exists[exp_acquire_slot] && hold_q[exp_acquire_slot]);
+
+  // A new length waits until no slot of the old one is owned
+  a_len_change_free :
+  assert property (@(posedge clk) disable iff (!rst_n) eff_len_q != $past(
+      eff_len_q
+  ) |-> $past(
+      owned
+  ) == '0);
+
+  // A slot stays owned until every owner has released it, and is free right after
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_check
+    logic released;
+
+    assign released = (!capture_q[s] || end_clear[s]) && (!hold_q[s] || hold_clear[s]) &&
+        (!export_q[s] || export_clear[s]) && !keep_set[s] && !export_set[s];
+
+    a_owned_until_released :
+    assert property (@(posedge clk) disable iff (!rst_n) owned[s] && !released |=> owned[s]);
+
+    a_free_when_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        owned[s] && released && !alloc_set[s] |=> !owned[s]);
+  end
 `endif
 
 endmodule

@@ -166,6 +166,17 @@ module mtp_cfg_banks
         !lut_write_begin[ch][imp_bank_q]);
   end
 
+  // A pulse import starts only into a bank that no configuration selects, and the bank
+  // reads invalid until the import ends, so a commit that selects it meanwhile is refused
+  a_pulse_import_unselected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    import_accept && (import_target == ImportPulse) |->
+      !bank_use.pulse_selected[import_chain][import_bank]);
+
+  a_pulse_import_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    imp_busy_q && (imp_target_q == ImportPulse) |-> !pulse_valid_q[imp_chain_q][imp_bank_q]);
+
   a_coef_import_not_adapting :
   assert property (@(posedge clk) disable iff (!rst_n)
     import_accept && (import_target != ImportPulse) |-> !adapting[import_chain]);

@@ -229,6 +229,27 @@ module mtp_cfr_generator
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> pop || queue_count_q != 2'd2);
+
+  // Bank of each pulse
+  a_pend_bank_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_q && !starting |=> pend_q && $stable(
+      pend_bank_q
+  ));
+
+  a_play_bank_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      play_q && tap_q != TapW'(LastTap) |=> play_q && $stable(
+      play_bank_q
+  ));
+
+  // Rows are requested for the pulse being fetched and read while it is still held
+  a_request_own_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req |-> ((pend_q && pend_fetch_q) ? rd_bank == pend_bank_q :
+          play_q && rd_bank == play_bank_q));
+
+  a_read_still_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req |=> bank_use[$past(rd_bank)]);
 `endif
 
 endmodule

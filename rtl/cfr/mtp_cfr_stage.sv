@@ -416,6 +416,39 @@ module mtp_cfr_stage
 
   a_marker_latency :
   assert property (@(posedge clk) disable iff (!rst_n) din.marker |-> ##Depth dout.marker);
+
+  // Banks in use stay busy
+  a_applied_bank_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse_bank_busy[bank_now]);
+
+  a_held_bank_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (any_gen_use & ~pulse_bank_busy) == '0);
+
+  // A peak takes the bank of its own sample, however the selection changed since
+  logic [PeakLatency-1:0] bank_history_q;
+  logic [PeakLatency-1:0] history_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_history_q  <= '0;
+      history_valid_q <= '0;
+    end else begin
+      bank_history_q  <= {bank_history_q[PeakLatency-2:0], bank_now};
+      history_valid_q <= {history_valid_q[PeakLatency-2:0], 1'b1};
+    end
+  end
+
+  a_peak_bank_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peak && history_valid_q[PeakLatency-1] |-> peak_bank == bank_history_q[PeakLatency-1]);
+
+  // A valid row-0 copy means its bank was busy, so no import could have changed row 0
+  for (genvar b = 0; b < 2; b++) begin : g_copy_check
+    a_copy_bank_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) row0_valid_q[b] |-> $past(
+        pulse_bank_busy[b]
+    ));
+  end
 `endif
 
 endmodule

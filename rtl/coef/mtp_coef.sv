@@ -563,6 +563,89 @@ module mtp_coef
 
   assert property (@(posedge clk) disable iff (!rst_n) !judge_busy || judge_step)
   else $error("mtp_coef: judge running outside the judge step");
+
+  // An update targets the inactive bank of an owned select, from its start until it ends or
+  // is aborted
+  a_update_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lut_start |-> lut_bank_own_all[job_chain] && lut_bank != lut_bank_sel_all[job_chain]);
+
+  a_update_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lut_step && !lut_abort |-> lut_bank_own_all[job_chain]
+      && lut_bank != lut_bank_sel_all[job_chain]);
+
+  // The manager writes the inactive bank of a chain whose select it owns
+  a_write_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lut_wr_valid |-> lut_bank_own_all[lut_wr.chain]
+      && lut_wr.bank != lut_bank_sel_all[lut_wr.chain]);
+
+  // Job bookkeeping, kept apart from the job state
+  localparam int unsigned AbortClocks = 1200;
+
+  logic job_open_q;
+  logic [ChainIdxW-1:0] job_chain_q;
+  logic [CapSlotW-1:0] job_slot_q;
+  logic aborting;
+  logic aborting_q;
+  logic [$clog2(AbortClocks+2)-1:0] abort_age_q;
+
+  assign aborting = job_open_q && !job_end_valid && (pa_fault_all[job_chain_q]
+      || tx_change_all[job_chain_q] || !adapt_enable_all[job_chain_q]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_open_q  <= 1'b0;
+      job_chain_q <= '0;
+      job_slot_q  <= '0;
+      aborting_q  <= 1'b0;
+      abort_age_q <= '0;
+    end else begin
+      if (job_valid && job_ready) begin
+        job_open_q  <= 1'b1;
+        job_chain_q <= job.chain;
+        job_slot_q  <= job.slot;
+      end else if (job_end_valid) begin
+        job_open_q <= 1'b0;
+      end
+      if (job_end_valid) begin
+        aborting_q  <= 1'b0;
+        abort_age_q <= '0;
+      end else if (aborting || aborting_q) begin
+        aborting_q <= 1'b1;
+        if (abort_age_q != '1) begin
+          abort_age_q <= abort_age_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_end_of_open_job :
+  assert property (@(posedge clk) disable iff (!rst_n) job_end_valid |-> job_open_q);
+
+  a_accept_when_ended :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready |-> !job_open_q);
+
+  a_release_with_end :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_release_valid |-> job_end_valid);
+
+  a_release_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_release_valid |-> slot_release_slot == job_slot_q
+      && job_end_chain == job_chain_q);
+
+  a_abort_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aborting_q |-> 32'(abort_age_q) <= AbortClocks);
+
+  a_abort_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end_valid && aborting_q |-> job_end == EndAbort);
+
+  a_abort_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aborting || aborting_q |-> !lut_wr_valid && lut_write_end == '0);
 `endif
 
 endmodule

@@ -470,6 +470,36 @@ module mtp_dpd
         wr_fire_hist_q[k] |-> read_bank != wr_bank_hist_q[k]);
   end
 
+  // A landing write misses the bank of every pair from entry up to the read stage
+  for (genvar p = 0; p <= ReadStage; p++) begin : g_write_readable
+    a_write_not_readable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_valid_q |-> wr_bank_q != stage_cfg[p].lut_bank);
+  end
+
+  a_take_not_on_air :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_fire |-> lut_wr.bank != cfg_now.lut_bank
+      && !(lut_bank_own && lut_wr.bank == lut_bank_sel));
+
+  // Owned select history, cleared by reset like the write history
+  logic [2:1] own_hist_q;
+  logic [2:1] sel_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_hist_q <= '0;
+      sel_hist_q <= '0;
+    end else begin
+      own_hist_q <= {own_hist_q[1], lut_bank_own};
+      sel_hist_q <= {sel_hist_q[1], lut_bank_sel};
+    end
+  end
+
+  a_owned_lag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_hist_q[2] |-> cfg_now.lut_bank == sel_hist_q[2]);
+
   a_no_write_in_reset :
   assert property (@(posedge clk) !rst_n |-> !lut_wr_ready);
 

@@ -81,6 +81,28 @@ module mtp_lut_wr_merge
   assert property (@(posedge clk) disable iff (!rst_n)
     !(manager_ready && manager_valid && |(import_valid & import_ready)));
 
+  a_manager_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    manager_valid && manager_ready |-> lut_wr == manager_wr);
+
+  for (genvar ch = 0; ch < NumChains; ch++) begin : g_chain_check
+    a_manager_chain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      manager_valid && manager_ready && 32'(manager_wr.chain) == ch |-> lut_wr_valid[ch]
+      && lut_wr_ready[ch]);
+
+    a_import_payload :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      import_valid[ch] && import_ready[ch] |-> lut_wr == import_wr && lut_wr_valid[ch]
+      && lut_wr_ready[ch]);
+  end
+
+  // A manager write passed over while both wait is granted in the next clock
+  a_manager_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    manager_valid && import_any && !grant_manager
+    |=> !(manager_valid && import_any) || grant_manager);
+
   a_manager_mapped :
   assert property (@(posedge clk) disable iff (!rst_n)
     manager_valid |-> (32'(manager_wr.chain) < NumChains));

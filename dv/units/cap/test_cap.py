@@ -1,12 +1,6 @@
 """Unit tests of the capture memory and arbiter."""
 
-import os
-import subprocess
-from pathlib import Path
-
 import simrun
-
-HERE = Path(__file__).resolve().parent
 
 RTL = simrun.RTL
 SOURCES = [
@@ -33,13 +27,3 @@ def test_cap_slots():
     simrun.run("mtp_cap", "tb_cap", SOURCES, "cap_slots",
                testcase=["cap_slots_length_change", "cap_slots_random"])
 
-
-def test_cap_arb_formal():
-    """Deadline and no-overflow proof of the arbiter with SymbiYosys."""
-    work = simrun.BUILD / "cap_arb_formal"
-    work.parent.mkdir(parents=True, exist_ok=True)
-    result = subprocess.run(
-        ["sby", "-f", "-d", str(work), str(HERE / "cap_arb.sby")],
-        cwd=HERE, capture_output=True, text=True, env={**os.environ, "TMPDIR": "/tmp"}, check=False,
-    )
-    assert result.returncode == 0 and "DONE (PASS" in result.stdout, result.stdout[-3000:]
