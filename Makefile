@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := mtp_dfe mtp_dfe_1ch
 
-.PHONY: all lint test formal elab timing synth tables regs clean
+.PHONY: all lint test formal elab timing synth pnr pnr-report gl gl-netlist gl-sim gl-reset tables regs clean
 
 all: lint test elab
 
@@ -41,6 +41,45 @@ synth:
 	status=$$?; \
 	BUILD=$(abspath $(BUILD))/synth FILELIST=mtp_dfe TIMING=0 PYTHON=$(PYTHON) syn/synth.sh && \
 	exit $$status
+
+# Unit layouts, one ORFS run per unit under $(BUILD)/pnr/<unit>
+PNR_UNITS ?= cfr_generator dma
+NUM_CORES ?= 3
+PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$* \
+  WORK_HOME=$(abspath $(BUILD))/pnr/$* NUM_CORES=$(NUM_CORES)
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_UNITS)
+
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the flow cannot be found"; exit 1; }
+	mkdir -p $(BUILD)/pnr/$*
+	$(PNR_FLOW)
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/corner_slack.tcl) RUN_LOG_NAME_STEM=6_corner_slack
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_UNITS)
+
+# Gate-level checks on a synthesized netlist. GL_SIM names the cocotb check in
+# dv/gl/run_gl.py that Verilator runs on the flattened netlist.
+GL_NETLIST ?=
+GL_TOP ?= mtp_dfe
+GL_PARAMS ?= NumChains=1
+GL_SIM ?= transmit
+GL_FLAT = $(abspath $(BUILD))/gl/$(GL_TOP)_flat.v
+
+gl: gl-reset gl-sim
+
+gl-netlist:
+	@test -n "$(GL_NETLIST)" || { echo "GL_NETLIST is not set"; exit 1; }
+	$(PYTHON) syn/gl/gl_netlist.py $(GL_NETLIST) $(GL_FLAT) --top $(GL_TOP) $(addprefix --parameter ,$(GL_PARAMS))
+
+gl-sim: gl-netlist
+	MTP_BUILD=$(abspath $(BUILD))/sim $(PYTHON) dv/gl/run_gl.py $(GL_SIM) $(GL_FLAT)
+
+gl-reset:
+	@test -n "$(GL_NETLIST)" || { echo "GL_NETLIST is not set"; exit 1; }
+	$(PYTHON) dv/gl/reset_check.py $(GL_NETLIST) $(abspath $(BUILD))/gl/reset --top $(GL_TOP)
 
 tables:
 	$(PYTHON) scripts/gen_tables.py

@@ -16,9 +16,17 @@ Features not built
    * - SymbiYosys proofs of bank atomicity and of the arbiter at top level
      - Not run in CI yet. The capture memory's own test runs one bounded-free (PDR) proof of
        the arbiter's levels and deadline.
-   * - Coverage, formal and layout targets (``make coverage``, ``make formal``, ``make pnr``)
+   * - Coverage and formal targets (``make coverage``, ``make formal``)
      - Not written yet. Every unit now runs at the top level, so they are the next work. The
        mutant table has its 30 rows, and all of them run in CI.
+   * - Unit layouts (``make pnr``)
+     - Two layouts have finished, the CFR pulse generator and the AXI manager, and both pass.
+       One DUC filter rail was still being laid out, and the CFR peak engine, clipper and
+       pulse store were synthesized only. The other units are in no layout yet. The README,
+       section Place and route, lists them with the reasons.
+   * - Gate-level checks on the one-chain netlist (``make gl-reset``, ``make gl-sim``)
+     - Not run, because the one-chain netlist was not ready. Both checks have run and passed
+       on the synthesized AXI manager only.
    * - Four-chain synthesis
      - ``make synth`` starts it, but it was stopped after 40 minutes, still in Yosys's generic
        synthesis before technology mapping. Its cell count and area are not known, and only
@@ -30,7 +38,15 @@ Timing
 Setup timing before layout has been run per unit (``make timing``) and on the whole one-chain
 build (``make synth``). Every data path meets 2.713 ns in both, but the figures have no wire
 load and an ideal clock, ports carry no input or output delay, and neither hold timing nor
-the fast corner was checked. The layout flow (``make pnr``) is not written yet.
+the fast corner was checked. The layout flow (``make pnr``) times both corners after routing.
+So far the CFR pulse generator and the AXI manager have been routed, and both meet both
+corners.
+
+Each layout holds one unit or part of one, so no path between units is timed after routing.
+Its ports get a budget instead: a third of the period on each side, and a 20 ps minimum
+delay taken from the clock pin of one register of the unit. The budget assumes that the
+neighbouring registers see the same insertion delay as that register, which only a layout of
+the whole chain can confirm.
 
 ``make synth`` fails on the paths from the reset synchronizer (``u_rst_sync``), with up to
 22.2 ns of negative slack. Before placement its output drives every asynchronous reset pin

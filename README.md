@@ -26,9 +26,10 @@ for that chain, and software can export captures and import tables over AXI4.
 
 This release builds every unit of the block and runs them at the top level: the transmit path
 with crest reduction and PA protection, the register file, capture with export and table
-import, and the adaptation loop with its scheduler. The coverage, formal and layout targets
-are not written yet. `doc/known_issues.rst` lists what is missing, every weakness found and
-every figure that is not met.
+import, and the adaptation loop with its scheduler. The coverage and formal targets are not
+written yet, and the unit layout flow (`make pnr`) has two finished layouts so far.
+`doc/known_issues.rst` lists what is missing, every weakness found and every figure that is
+not met.
 
 Working now:
 
@@ -71,7 +72,7 @@ Working now:
 | `dv/` | cocotb testbenches, the Python reference model (`dv/model`), the harness (`dv/harness`) and the mutant table |
 | `doc/` | specification in reStructuredText, starting at `doc/index.rst` |
 | `sw/` | register description and the generated C header `sw/include/mtp_dfe_regs.h` |
-| `syn/` | elaboration checks, the per-unit timing script and the whole-design synthesis |
+| `syn/` | elaboration checks, the per-unit timing script, the whole-design synthesis, the unit layout flow (`syn/pnr`) and the gate-level netlist preparation (`syn/gl`) |
 | `scripts/` | table and register generators, mutant runner |
 
 ## Build and test
@@ -87,6 +88,10 @@ the macro views used by `make elab`.
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
 | `make timing` | per-unit synthesis and setup timing before layout (not part of CI) |
 | `make synth` | whole-design synthesis with the RAM macros, and setup timing of the one-chain build (not part of CI) |
+| `make pnr` | one OpenROAD layout per entry of `PNR_UNITS`, then the layout table (not part of CI) |
+| `make pnr-report` | the layout table from the reports of finished runs |
+| `make gl-reset GL_NETLIST=...` | Icarus reset check of a synthesized netlist with the ASAP7 cell models (not part of CI) |
+| `make gl-sim GL_NETLIST=...` | a top-level cocotb test on the flattened netlist in Verilator (not part of CI) |
 | `.ci/run` | installs the Python packages into a virtual environment and runs lint, elab, test and the mutants, ending with a count line |
 
 The test command of CI is `bash .ci/run`.
@@ -163,4 +168,85 @@ the configuration named.
 | whole solve task, 24 coefficients, N = 2,048 | 55,345 | | `dv/units/adapt`, `solve_nr_captures` |
 | update (damping, 512 LUT entries, swap) | 1,168 to 5,360 | about 3,000 | `dv/units/coef` |
 
-Layout has not been run, see `doc/known_issues.rst`.
+## Place and route
+
+One chain is about a million cells and the four-chain build about four million, while the
+OpenROAD flow needs about 18 GB for 60,000 cells. So we lay out unit by unit on this 24 GB
+machine. `make pnr` runs the stock OpenROAD flow for ASAP7 at `$FLOW_HOME` once per entry of
+`PNR_UNITS`, from `syn/pnr/config.mk` (with `UNIT` naming the layout) and
+`syn/pnr/constraint.sdc`. Each run keeps its own work folder under `$(BUILD)/pnr/<unit>`. A
+unit whose ports are all packed is its own top. The others go through a wrapper in
+`syn/pnr/` that only instantiates them and packs their array ports. A large unit is laid out
+through the modules it repeats, so one layout holds a single CFR pulse generator, for example,
+and not the eight of a stage.
+
+The constraints are the same for every layout. The clock is 2.713 ns with 50 ps of setup and
+10 ps of hold uncertainty. Every input and output gets a third of the period as its maximum
+delay and 20 ps as its minimum delay, referenced to the clock pin of one register of the unit,
+because the neighbouring units hang on the same clock tree. There are no timing exceptions.
+Both corners are timed: WC (slow cells, 0.63 V, 100 °C) and BC (fast cells, 0.77 V, 25 °C).
+Arrays over 4,096 bits become fakeram macros, which the flow places with a 2 µm halo.
+
+A layout passes when every net is routed, the detailed router reports no DRC violation and
+no setup or hold slack is negative at either corner. The flow stops with an error on an
+unrouted net. After the flow, OpenROAD runs `syn/pnr/corner_slack.tcl` on the routed database
+with its extracted parasitics and writes the worst slack of each path group per corner.
+`make pnr-report` (`syn/pnr_report.py`) reads these reports into the table below and fails
+on a miss or on a report it cannot read.
+
+Two layouts have finished so far, and both pass. The table is the output of
+`make pnr-report PNR_UNITS="cfr_generator dma"`. Cells and area leave out the filler cells,
+and the run time is the sum of the flow's stages on a shared machine.
+
+| unit | cells | macros | area (µm²) | routed nets | DRC | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | run time (min) | result |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| cfr_generator | 13,742 | 0 | 1,683.2 | 13,796 | 0 | 633.6 | 7.4 | 761.4 | 5.1 | 95 | pass |
+| dma | 13,603 | 0 | 1,839.8 | 13,320 | 0 | 627.0 | 18.5 | 751.5 | 8.9 | 98 | pass |
+
+The `cfr_generator` layout holds one CFR pulse generator (`mtp_cfr_generator`), the module
+with the least setup slack before layout (`make timing`). The `dma` layout holds the AXI
+manager (`mtp_dma`) with the parameters of the four-chain build. The other layouts started
+from this release have not finished. Their cell counts and areas are those of the flow's own
+synthesis (stage 1 of `make pnr`), before placement and buffering.
+
+| layout | modules | cells after synthesis | macros | area after synthesis (µm²) | state |
+|---|---|---:|---:|---:|---|
+| `duc_fir` | one rail of the DUC polyphase filter (`mtp_duc_fir`) | 33,962 | 0 | 4,285.7 | started |
+| `cfr_parts` | CFR peak engine, clipper and one pulse store | 40,822 | 2 | 9,391.5 | synthesized only |
+
+These modules are in no layout yet:
+
+| module | reason |
+|---|---|
+| register file and scheduler (`mtp_cfg`), output stage (`mtp_out`), observation path (`mtp_obs`), capture memory with its macros and arbiter (`mtp_cap`), coefficient manager (`mtp_coef`) | small enough to lay out whole, not started yet |
+| CFR stage glue (`mtp_cfr_stage` around its generators: allocation, row-0 copy, generator sum, delay RAM) and `mtp_cfr` | the stage holds eight generators, far past the size a layout can take here, and no reduced layout of the glue has been made |
+| DUC NCO (`mtp_duc_nco`), the carrier's coefficient select, mixer and gain, and `mtp_duc` | not started yet, and a whole carrier holds two filter rails |
+| half-band (`mtp_dpd_hb`) and one predistorter branch (`mtp_dpd_branch`) | not started yet |
+| correlator lane and Farrow filter (`mtp_align_lane`, `mtp_align_farrow`), the rest of `mtp_align` | not started yet |
+| a slice of the Gram lanes and the solver with its floating-point pipelines (`mtp_adapt_*`) | not started yet |
+| top levels (`mtp_dfe`, `mtp_chain`, `mtp_lut_wr_merge`) and the four-chain build | far past the size a layout can take here |
+
+## Gate-level checks
+
+The gate-level checks run on a synthesized netlist named by `GL_NETLIST`. `make gl-reset`
+starts it from unknown flop values in Icarus with the ASAP7 cell models (the `*RVT*.v` and
+`empty.v` files of the platform) and the fakeram simulation models. Every input is held at
+zero and `rst_n` low for 16 clocks, and the check fails if a control output is unknown in the
+last reset clock or in any of the 200 clocks after the release. For `mtp_dfe` the control
+outputs are carrier ready, DAC valid, PA enable, IRQ, APB ready and every AXI valid and ready.
+`make gl-sim` reads the netlist into Yosys with the cell functions of the Liberty files,
+flattens it and runs a cocotb test on it in Verilator, with random initial values as in
+`make test`. For `mtp_dfe` that is `one_carrier_bypass`, which compares the DAC port
+bit-exact with the model. The defaults (`GL_TOP=mtp_dfe`, `GL_PARAMS=NumChains=1`,
+`GL_SIM=transmit`) fit the one-chain netlist, for example
+`make gl-sim GL_NETLIST=build/synth/mtp_dfe_1ch/netlist.v`.
+
+The one-chain netlist of `make synth` was not ready when these targets were written, so
+neither check has run on it. Both have run on the netlist of the AXI manager from the flow's
+synthesis, with `GL_TOP=mtp_dma GL_PARAMS=NumChains=4 GL_SIM=dma`:
+
+| target | netlist | cases | result |
+|---|---|---|---|
+| `make gl-reset` | `mtp_dma` after synthesis, 12,119 cells | every control output of the manager after reset | passed |
+| `make gl-reset` | `mtp_dma` after routing (`6_final.v` of the `dma` layout) | the same | passed |
+| `make gl-sim` | `mtp_dma`, flattened | `dma_export_regions`, `dma_import_lut`, `dma_reset_mid_transfer` | 3 passed, 0 failed |
