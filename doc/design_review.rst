@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the
 plan. Each finding below has the case that failed, its severity, the fix now in the design,
-and the test or run that covers it. A test marked planned has not run yet.
+and the test, proof or run that covers it.
 
 First review
 ------------
@@ -34,7 +34,7 @@ First review
        an invalid bank gets PSLVERR, and an import into a bank selected by the committed or
        pending configuration is refused.
      - cfg unit test ``import_and_banks``; top-level ``dr2_commit_during_slow_import``;
-       planned: formal bank atomicity
+       ``make formal`` proofs ``pulse_banks`` and ``lut_banks``
    * - DR-3
      - A commit held behind an in-flight marker picked up a later shadow write, so a layout
        went on air that software never committed.
@@ -49,8 +49,9 @@ First review
        trial and clears the baseline, with no reject. A capture crossed by a commit marker
        is discarded and retried.
      - obs unit test ``obs_marker``, top-level ``commit_marker_discards_capture`` and
-       ``layout_change_mid_stream`` (rollback and baseline clear); coef unit test
-       ``commit_change_rolls_back``
+       ``layout_change_mid_stream`` (rollback and baseline clear) and
+       ``layout_commit_marker_not_straddled`` (no capture of a job straddles the marker); coef
+       unit test ``commit_change_rolls_back``
    * - DR-5
      - Dropped and saturated samples and feedback noise hide a 2 to 3 dB worsening from the
        1 dB guard.
@@ -65,8 +66,10 @@ First review
      - medium
      - The pivot test factorizes the unregularized normalized Gram. The step uses a second,
        regularized factorization.
-     - adapt unit test ``single_tone_and_silence_rejected`` and ``solve_nr_captures``; at top
-       level a tone is already rejected by the alignment (``single_tone_rejected``,
+     - adapt unit test ``single_tone_and_silence_rejected`` and ``solve_nr_captures``;
+       top-level ``constant_envelope_pivot_freezes`` (a capture that passes screening and
+       alignment ends with cause PIVOT, and three freeze the chain on the last good bank); a
+       tone is rejected earlier by the alignment (``single_tone_rejected``,
        ``singular_gram_freezes``)
    * - DR-7
      - A change of capture length frees the single new slot over words the Gram still
@@ -75,7 +78,7 @@ First review
      - A new capture length takes effect only when every slot is free.
      - cap unit test ``test_cap_slots``; top-level ``dr7_length_change_with_owned_slots``
        (slots held by software and an export) and ``capture_length_gate`` (the scheduler
-       starts no capture while a new length waits)
+       starts no capture while a new length waits); ``make formal`` proof ``cap_slots``
    * - DR-8
      - The Gram and job cycle budgets were understated (348 complex MACs need 22 cycles a
        sample on 16 lanes).
@@ -137,7 +140,9 @@ These cases were found by reading the plan and the requirements after the first 
      - A commit ending adaptation aborts the job, keeps the last good bank active and
        copies its number into the committed and shadow fields. A part-written bank is
        marked invalid.
-     - top-level ``adaptation_off_during_bank_write``
+     - top-level ``adaptation_off_during_bank_write`` and ``writeback_reaches_pending_commit``;
+       ``make formal`` proofs ``lut_banks`` (no write to the bank on air across the
+       write-back) and ``coef_jobs`` (the job abort)
    * - R2-5
      - An import is accepted but has not written yet, and a commit selects its bank in the
        gap, so the bank is read while it is written.
@@ -151,7 +156,8 @@ These cases were found by reading the plan and the requirements after the first 
      - high
      - A commit that changes a chain's carriers, gains or CFR settings also aborts that
        chain's job without a reject, at any point before its bank swap.
-     - top-level ``gain_commit_during_correlation``
+     - top-level ``gain_commit_during_correlation``; ``make formal`` proof ``coef_jobs`` (an
+       aborted job ends once, with no swap)
 
 Found while building the adaptation
 -----------------------------------
@@ -195,11 +201,12 @@ Each was shown by a failing case before the fix.
      - high
      - The owned select takes effect two clocks after it changes, and the bank it names is
        busy for the write port from the first of them.
-     - top-level ``predistortion_target`` with the predistorter's hazard assertion on
+     - top-level ``predistortion_target`` with the predistorter's hazard assertion on;
+       ``make formal`` proof ``lut_banks``
    * - R3-5
      - A commit already pending when adaptation is switched off still carries the old bank
        number and selects it at its marker.
      - medium
      - The last good bank number is written into the committed, pending and shadow fields.
-     - top-level ``adaptation_off_during_bank_write`` (committed and shadow fields); the
-       pending case has no test yet
+     - top-level ``adaptation_off_during_bank_write`` (committed and shadow fields) and
+       ``writeback_reaches_pending_commit`` (pending field)
