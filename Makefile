@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := mtp_dfe mtp_dfe_1ch
 
-.PHONY: all lint test formal elab timing synth pnr pnr-report gl gl-netlist gl-sim gl-reset tables regs clean
+.PHONY: all lint test coverage formal elab timing synth pnr pnr-report gl gl-netlist gl-sim gl-reset tables regs clean
 
 all: lint test elab
 
@@ -21,6 +21,13 @@ test:
 formal:
 	TMPDIR=/tmp $(PYTHON) scripts/formal.py --build $(abspath $(BUILD))/formal --jobs $(JOBS) \
 	  $(if $(PROOFS),--only $(PROOFS))
+
+# The instrumented run and then the report, which also runs when a test failed
+coverage:
+	rm -rf $(BUILD)/sim/coverage $(BUILD)/sim/coverage_report
+	MTP_COVERAGE=1 MTP_BUILD=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -q dv; \
+	status=$$?; \
+	$(PYTHON) scripts/coverage.py $(BUILD)/sim && exit $$status
 
 elab: $(addprefix elab-,$(BUILDS))
 

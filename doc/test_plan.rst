@@ -108,6 +108,323 @@ Top-level tests
        and the PA model (blocks, compression, ACLR, three cycles of the specified adaptation
        through the models alone)
 
+Coverage
+--------
+
+``make coverage`` runs the suite of ``make test`` once with ``MTP_COVERAGE=1`` and then
+``scripts/coverage.py``. With the switch on, ``dv/simrun.py`` builds every testbench with
+Verilator's ``--coverage-line --coverage-user`` (no toggle coverage) in a build folder of its own,
+compiles the bind files of ``dv/cover`` whose target module is in the build, and gives each
+simulation its own data file in ``coverage/`` under the build folder. CI turns the switch on for
+its one test run and then runs only the report.
+
+The script merges the data files with ``verilator_coverage`` into ``coverage_report/merged.dat``
+and an lcov file beside it. It keeps the points in the files of the four-chain build
+(``rtl/mtp_dfe.f``), so the macro models and the testbenches are left out, and folds every
+instance and every test onto its place in the source. A unit is a folder of ``rtl/``. The script
+fails when the total of lines or of branches is below 90%, when a point of the cover table is
+missed, when a cover property has no row in the table, when a unit with procedural code has no
+data, or when an exclusion matches no point.
+
+We count as Verilator marks the code:
+
+- A *line* is a source line inside the statements of some coverage point, and it is hit when
+  one of those points ran. Verilator puts a point on each procedural block and on each arm of
+  a decision. A continuous assignment without ``?:`` has no point, and neither has code in a
+  generate branch or an ``ifdef`` that no build elaborates.
+- A *branch* is one arm of a decision: the ``if`` and the ``else`` of a plain ``if`` (an ``if``
+  without ``else`` still has two arms), each arm of an ``if``/``else if`` chain, each item of a
+  ``case`` with its ``default``, and each side of a ``?:``. Verilator files the arms of a plain
+  ``if`` and of a ``?:`` as ``branch`` points, and the arms of a chain and the case items as
+  ``line`` points with the comments ``if``, ``elsif``, ``else`` and ``case``. The script counts
+  all of them, and only the entry point of a block (``block``) is not a branch.
+  The conditions inside an expression (``&&``, ``||``) are not branches, because expression
+  coverage is off.
+
+Figures
+~~~~~~~
+
+``make coverage`` prints the line and branch figures of each unit and the total, then the count
+of every cover point. No complete run of it has been recorded yet, so this plan holds no figures,
+and the targets (90% of lines and 90% of branches) are not shown to be met.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cover/exclusions.tsv`` holds every exclusion with its reason, and the report prints how
+many points each row took out. A row names a file, a text found on exactly one line of it (the
+first line) and the text of the next line from there that ends the range (or ``-`` for one
+line). Every point that starts in the range is left out, so a row that no longer fits its code
+fails the report rather than drifting. The rows fall into four groups:
+
+- The checker code in the ``ifndef SYNTHESIS`` blocks of eight files (registers and queues that only
+  the assertions read), because it is not part of the synthesized design.
+- The saturation arms of four functions and the ``return`` case items of three, because
+  Verilator 5.052 never counts an arm whose statement is a ``return`` in a function. We checked
+  this on a small module, where such arms read 0 although the inputs took them. Such an arm
+  cannot be measured, so a test has to show that it runs. The CFR stage case below does that for
+  the stage's clamp. For the other six we have not checked which test reaches them.
+- The bodies of ``chain_reset`` and ``cfg_reset``, which only build the ``CfgReset`` constant
+  and are folded at elaboration.
+- The body of the DUC pad loop, which is empty because ``LatDuc`` = 16 leaves ``PadDepth`` = 1.
+
+Tests for coverage holes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - test
+     - case
+   * - ``dv/units/cfr_stage/test_cfr_stage_holes.py``
+     - ``output_saturation``: a pulse bank of taps at -1 doubles three peaks instead of
+       cancelling them, so the stage output clamps on both sides of the I rail and on the Q
+       rail, bit-exact against ``ref_cfr_stage``
+   * - ``dv/units/cfr_tb/test_cfr_tb_holes.py``
+     - ``one_stage``: ``mtp_cfr`` with one stage, with and without the clipper, then two stages
+       and one again, against the CFR model (the random configurations of ``tb_cfr_tb`` never
+       drew one stage)
+
+Cover points
+~~~~~~~~~~~~
+
+Each point is a ``cover property`` in a bind module under ``dv/cover`` (``mtp_cfg_cover`` is
+bound into ``mtp_cfg``), so the RTL is not touched. A point counts when any test hits it, in a
+unit testbench or at the top level. The script reads the first column of this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 18 50
+
+   * - point
+     - module
+     - hit when
+   * - ``c_duc_one_carrier``
+     - ``mtp_duc``
+     - a strobe with exactly one carrier of an enabled chain on
+   * - ``c_duc_two_carriers``
+     - ``mtp_duc``
+     - a strobe with both carriers of an enabled chain on
+   * - ``c_duc_class_0``
+     - ``mtp_duc``
+     - a strobe with a carrier of bandwidth class 0 on
+   * - ``c_duc_class_1``
+     - ``mtp_duc``
+     - the same for class 1
+   * - ``c_duc_class_2``
+     - ``mtp_duc``
+     - the same for class 2
+   * - ``c_duc_class_3``
+     - ``mtp_duc``
+     - the same for class 3
+   * - ``c_cfr_stages_0``
+     - ``mtp_cfr``
+     - a marker that brings in a configuration with no CFR stage
+   * - ``c_cfr_stages_1``
+     - ``mtp_cfr``
+     - the same with one stage
+   * - ``c_cfr_stages_2``
+     - ``mtp_cfr``
+     - the same with two stages
+   * - ``c_cfr_stages_3``
+     - ``mtp_cfr``
+     - the same with three stages
+   * - ``c_cfr_miss_to_clipper``
+     - ``mtp_cfr``
+     - a stage raises its miss event (a peak with no free generator) while the clipper is enabled,
+       so the peak goes on to the clipper uncancelled
+   * - ``c_cfr_clip``
+     - ``mtp_cfr``
+     - the clipper clips a sample
+   * - ``c_cfr_pulse_swap_under_write``
+     - ``mtp_cfr``
+     - a pulse row write to the bank that a swap left is offered while that swap is still within
+       the CFR depth (616 clocks)
+   * - ``c_dpd_bypass``
+     - ``mtp_dpd``
+     - a pair enters the actuator in bypass
+   * - ``c_dpd_branch_0_only``
+     - ``mtp_dpd``
+     - a pair with branch 0 alone enabled
+   * - ``c_dpd_memory_taps``
+     - ``mtp_dpd``
+     - a pair with some of the memory branches 1 to 3 and no cross term
+   * - ``c_dpd_cross_terms``
+     - ``mtp_dpd``
+     - a pair with a cross-term branch (4 to 7) but not all eight branches
+   * - ``c_dpd_all_branches``
+     - ``mtp_dpd``
+     - a pair with all eight branches
+   * - ``c_dpd_lut_swap_under_write``
+     - ``mtp_dpd``
+     - a LUT write (an import or the coefficient manager) to the bank that a swap left is offered
+       while that swap is still within the actuator depth (32 clocks)
+   * - ``c_capture_2048``
+     - ``mtp_obs``
+     - a capture of 2,048 samples completes
+   * - ``c_capture_4096``
+     - ``mtp_obs``
+     - the same for 4,096 samples
+   * - ``c_capture_8192``
+     - ``mtp_obs``
+     - the same for 8,192 samples
+   * - ``c_job_measure``
+     - ``mtp_coef_ctrl``
+     - a job ends with EndMeasure
+   * - ``c_job_update``
+     - ``mtp_coef_ctrl``
+     - a job ends with EndUpdate
+   * - ``c_job_hold``
+     - ``mtp_coef_ctrl``
+     - a job ends with EndHold
+   * - ``c_job_refused``
+     - ``mtp_coef_ctrl``
+     - a job ends with EndRefused
+   * - ``c_job_reject_capture``
+     - ``mtp_coef_ctrl``
+     - a job ends with EndReject and CauseCapture
+   * - ``c_job_reject_confidence``
+     - ``mtp_coef_ctrl``
+     - the same with CauseConfidence
+   * - ``c_job_reject_delay_step``
+     - ``mtp_coef_ctrl``
+     - the same with CauseDelayStep
+   * - ``c_job_reject_pivot``
+     - ``mtp_coef_ctrl``
+     - the same with CausePivot
+   * - ``c_job_reject_rollback``
+     - ``mtp_coef_ctrl``
+     - the same with CauseRollback
+   * - ``c_job_abort``
+     - ``mtp_coef_ctrl``
+     - a job ends with EndAbort
+   * - ``c_job_abort_pa_fault``
+     - ``mtp_coef_ctrl``
+     - a running job first sees an abort, and the chain's PA fault is latched
+   * - ``c_job_abort_tx_change``
+     - ``mtp_coef_ctrl``
+     - the same with a transmit change of the chain
+   * - ``c_job_abort_disable``
+     - ``mtp_coef_ctrl``
+     - the same with the chain's adaptation disabled
+   * - ``c_job_freeze``
+     - ``mtp_coef_chains``
+     - a chain becomes frozen
+   * - ``c_job_unfreeze``
+     - ``mtp_coef_chains``
+     - a frozen chain is unfrozen
+   * - ``c_arb_deadline_ref``
+     - ``mtp_cap_arb``
+     - the deadline stage grants the reference writer
+   * - ``c_arb_deadline_fb``
+     - ``mtp_cap_arb``
+     - the deadline stage grants the feedback writer
+   * - ``c_arb_tail_ref``
+     - ``mtp_cap_arb``
+     - the round robin grants the reference writer at or over its budget, let through by the tail
+       rule
+   * - ``c_arb_tail_fb``
+     - ``mtp_cap_arb``
+     - the same for the feedback writer
+   * - ``c_arb_round_robin_ref``
+     - ``mtp_cap_arb``
+     - the round robin grants the reference writer within its budget
+   * - ``c_arb_round_robin_fb``
+     - ``mtp_cap_arb``
+     - the same for the feedback writer
+   * - ``c_arb_round_robin_adapt``
+     - ``mtp_cap_arb``
+     - the round robin grants the adaptation reader
+   * - ``c_arb_round_robin_export``
+     - ``mtp_cap_arb``
+     - the round robin grants the export reader
+   * - ``c_arb_window_256``
+     - ``mtp_cap_arb``
+     - a regulator window of 256 clocks ends
+   * - ``c_arb_window_4096``
+     - ``mtp_cap_arb``
+     - a regulator window of 4,096 clocks ends
+   * - ``c_pa_pin``
+     - ``mtp_out``
+     - a PA fault at the pin reaches the fault latch
+   * - ``c_pa_peak``
+     - ``mtp_out``
+     - the peak detector reports over-power
+   * - ``c_pa_average``
+     - ``mtp_out``
+     - the average detector reports over-power
+   * - ``c_irq_underflow``
+     - ``mtp_cfg_events``
+     - an underflow interrupt of any chain and carrier is set
+   * - ``c_irq_cap_done``
+     - ``mtp_cfg_events``
+     - the capture-done interrupt is set
+   * - ``c_irq_cap_fail``
+     - ``mtp_cfg_events``
+     - the capture-fail interrupt is set
+   * - ``c_irq_exp_done``
+     - ``mtp_cfg_events``
+     - the export-done interrupt is set
+   * - ``c_irq_exp_error``
+     - ``mtp_cfg_events``
+     - the export-error interrupt is set
+   * - ``c_irq_imp_done``
+     - ``mtp_cfg_events``
+     - the import-done interrupt is set
+   * - ``c_irq_imp_error``
+     - ``mtp_cfg_events``
+     - the import-error interrupt is set
+   * - ``c_irq_pa_fault``
+     - ``mtp_cfg_events``
+     - a PA fault interrupt of any chain is set
+   * - ``c_irq_job_done``
+     - ``mtp_cfg_events``
+     - the job-done interrupt is set
+   * - ``c_irq_job_reject``
+     - ``mtp_cfg_events``
+     - the job-reject interrupt is set
+   * - ``c_irq_freeze``
+     - ``mtp_cfg_events``
+     - a freeze interrupt of any chain is set
+   * - ``c_pslverr_unmapped``
+     - ``mtp_cfg``
+     - an access to an unmapped or misaligned address
+   * - ``c_pslverr_read_only``
+     - ``mtp_cfg``
+     - a write to a read-only register
+   * - ``c_pslverr_commit_pending``
+     - ``mtp_cfg``
+     - a commit refused because the pending struct is occupied
+   * - ``c_pslverr_commit_pulse_invalid``
+     - ``mtp_cfg``
+     - a commit refused because it selects an invalid pulse bank
+   * - ``c_pslverr_commit_lut_invalid``
+     - ``mtp_cfg``
+     - a commit refused because it selects an invalid LUT bank
+   * - ``c_pslverr_import_in_flight``
+     - ``mtp_cfg``
+     - an import refused because one is in flight
+   * - ``c_pslverr_import_selected``
+     - ``mtp_cfg``
+     - an import refused because its bank is selected or the chain adapts
+   * - ``c_pslverr_import_bad_target``
+     - ``mtp_cfg``
+     - an import refused with a target code of 3 or a chain at or above NumChains
+   * - ``c_axi_write_slverr``
+     - ``mtp_dma``
+     - a write response with SLVERR
+   * - ``c_axi_write_decerr``
+     - ``mtp_dma``
+     - a write response with DECERR
+   * - ``c_axi_read_slverr``
+     - ``mtp_dma``
+     - a read beat with SLVERR
+   * - ``c_axi_read_decerr``
+     - ``mtp_dma``
+     - a read beat with DECERR
+
+
 Planned
 -------
 

@@ -1,7 +1,9 @@
 """Build and run one cocotb testbench on Verilator."""
 
 import fcntl
+import itertools
 import os
+import re
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -9,6 +11,13 @@ from cocotb_tools.runner import get_results, get_runner
 ROOT = Path(__file__).resolve().parents[1]
 BUILD = Path(os.environ.get("MTP_BUILD", ROOT / "build"))
 RTL = Path(os.environ.get("MTP_RTL", ROOT / "rtl"))
+
+# MTP_COVERAGE=1 instruments every build for line and user coverage, and each simulation writes
+# its own data file under BUILD/coverage for scripts/coverage.py to merge.
+COVERAGE = os.environ.get("MTP_COVERAGE", "0") not in ("", "0")
+COVERAGE_DIR = BUILD / "coverage"
+COVER_DIR = Path(__file__).resolve().parent / "cover"
+_run_number = itertools.count()
 
 
 def read_filelist(name):
@@ -41,7 +50,14 @@ def run(
     defines=None,
 ):
     """Compile with assertions on and random initial state, run, fail on any failed test."""
-    build_dir = BUILD / build_name
+    build_dir = BUILD / (build_name + "_cov" if COVERAGE else build_name)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+        case = re.sub(r"[^A-Za-z0-9_]+", "_", str(testcase or "all")).strip("_")[:80]
+        name = f"{build_name}-{test_module}-{case}-{os.getpid()}-{next(_run_number)}.dat"
+        plusargs.append(f"+verilator+coverage+file+{COVERAGE_DIR / name}")
+        sources = list(sources) + cover_sources(sources)
     runner = get_runner("verilator")
     build_dir.mkdir(parents=True, exist_ok=True)
     try:
@@ -60,13 +76,19 @@ def run(
         seed=seed,
         build_dir=build_dir,
         test_dir=test_dir or Path(test_module_dir(test_module)),
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env=extra_env or {},
         results_xml=str(build_dir / f"results_{test_module}_{os.getpid()}.xml"),
     )
     total, failed = get_results(results)
     assert total > 0, "no cocotb test ran"
     assert failed == 0, f"{failed} of {total} cocotb tests failed"
+
+
+def cover_sources(sources):
+    """Bind files of the cover points, each added only when its target module is compiled."""
+    names = {Path(source).stem for source in sources}
+    return [path for path in sorted(COVER_DIR.glob("*_cover.sv")) if path.stem[: -len("_cover")] in names]
 
 
 def test_module_dir(test_module):
@@ -93,6 +115,7 @@ def build(runner, sources, toplevel, parameters, build_dir, defines=None):
             "--x-initial",
             "unique",
             "-O2",
-        ],
+        ]
+        + (["--coverage-line", "--coverage-user"] if COVERAGE else []),
         timescale=("1ns", "1ps"),
     )
