@@ -8,6 +8,7 @@ common/mtp_ram_sp.sv
 common/mtp_ram_1r1w.sv
 common/mtp_sync2.sv
 common/mtp_rst_sync.sv
+common/mtp_rst_tree.sv
 common/mtp_delay.sv
 common/mtp_mag.sv
 common/mtp_recip.sv

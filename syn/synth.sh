@@ -1,32 +1,30 @@
 #!/usr/bin/env bash
-# Whole-design synthesis and setup timing at the ASAP7 slow corner
+# Synthesis of one build a module at a time, and setup timing of the linked netlist
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
 : "${FLOW_HOME:?FLOW_HOME is not set, so the ASAP7 Liberty files cannot be found}"
 BUILD=$(realpath -m "${BUILD:-build/synth}")
-FILELIST=${FILELIST:-mtp_dfe_1ch}
+FILELIST=${FILELIST:-mtp_dfe}
 TIMING=${TIMING:-1}
+ONLY=${ONLY:-}
 PERIOD_PS=2713
 LIB_DIR=$FLOW_HOME/platforms/asap7/lib/NLDM
+PYTHON=${PYTHON:-python3}
 export TMPDIR=/tmp
 
+SHARED_UNITS=(mtp_cfg mtp_obs mtp_cap mtp_dma mtp_align mtp_adapt mtp_coef)
+CHAIN_UNITS=(mtp_duc mtp_cfr mtp_dpd mtp_out)
+MODULES=("${CHAIN_UNITS[@]}" "${SHARED_UNITS[@]}" mtp_chain mtp_dfe)
 MACROS=(fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64)
 DONT_USE=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
-PYTHON=${PYTHON:-python3}
 
-# Units keep their own level of hierarchy: a module named after its folder under rtl/
-units=()
-for dir in rtl/*/; do
-  name=$(basename "$dir")
-  case $name in pkg | common | top) continue ;; esac
-  units+=("mtp_$name")
-done
-
+started=$(date +%s)
 out=$BUILD/$FILELIST
-mkdir -p "$BUILD/lib" "$out"
-rm -f "$out"/{sta.log,summary.txt}
-[[ ${TIMING_ONLY:-0} == 1 ]] || rm -f "$out"/{netlist.v,stat.json,synth.log}
+cache=$BUILD/modules
+mkdir -p "$BUILD/lib" "$cache" "$out"
+rm -rf "$out"/{split,netlist.v,modules.txt,sta.tcl,sta.log,summary.txt}
+mkdir -p "$out/split"
 
 # Slow-corner RVT cell libraries, unpacked once
 for file in "$LIB_DIR"/asap7sc7p5t_{AO,OA,SIMPLE}_RVT_SS_nldm_211120.lib.gz \
@@ -40,48 +38,89 @@ done
 
 cell_libs=("$BUILD"/lib/*.lib)
 seq_lib=("$BUILD"/lib/asap7sc7p5t_SEQ_RVT_SS_*.lib)
-lib_args="" dont_use="" macro_args=""
+lib_args="" dont_use="" macro_args="" macro_files=""
 for file in "${cell_libs[@]}"; do lib_args+=" -liberty $file"; done
 for file in "${DONT_USE[@]}"; do dont_use+=" -dont_use $file"; done
-for macro in "${MACROS[@]}"; do macro_args+=" -liberty $LIB_DIR/$macro.lib"; done
-printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' >"$out/abc.constr"
+for macro in "${MACROS[@]}"; do
+  macro_args+=" -liberty $LIB_DIR/$macro.lib"
+  macro_files+=" $LIB_DIR/$macro.lib"
+done
 
-# Synthesis
-{
-  for macro in "${MACROS[@]}"; do echo "read_liberty -lib $LIB_DIR/$macro.lib"; done
-  echo "read_slang -DSYNTHESIS --keep-hierarchy -F rtl/$FILELIST.f --top mtp_dfe"
-  echo "hierarchy -check -top mtp_dfe"
-  for unit in "${units[@]}"; do
-    echo "setattr -mod -set keep_hierarchy 1 $unit\$*"
-  done
-  echo "synth -top mtp_dfe -flatten -booth -noabc"
-  echo "opt_clean"
-  echo "rename -wire -suffix _reg t:\$_*DFF*"
-  echo "dfflibmap -liberty ${seq_lib[0]}$dont_use"
-  echo "abc -script $FLOW_HOME/scripts/abc_speed.script -D $PERIOD_PS -constr $out/abc.constr$lib_args$dont_use"
-  echo "opt_clean"
-  echo "hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L"
-  echo "setundef -zero"
-  echo "tee -q -o $out/stat.json stat -json$lib_args$macro_args"
-  echo "write_verilog -noattr -noexpr $out/netlist.v"
-} >"$out/synth.ys"
-
-if [[ ${TIMING_ONLY:-0} == 1 && -f $out/netlist.v && -f $out/stat.json ]]; then
-  echo "timing only, on the netlist in $out"
-else
-  echo "synthesis of $FILELIST in $out"
-  if ! yosys -q -l "$out/synth.log" -s "$out/synth.ys" >/dev/null 2>&1; then
-    echo "synthesis failed, see $out/synth.log"
-    exit 1
-  fi
+# Cut the build into its units, one chain and the top level
+echo "elaboration of $FILELIST"
+if ! FILELIST=$FILELIST SPLIT_DIR=$out/split SHARED_UNITS="${SHARED_UNITS[*]}" \
+  CHAIN_UNITS="${CHAIN_UNITS[*]}" MACRO_LIBS="${macro_files# }" \
+  yosys -q -l "$out/split.log" -c syn/synth_split.tcl >/dev/null 2>&1; then
+  echo "elaboration failed, see $out/split.log"
+  exit 1
 fi
 
+# One synthesis per distinct module. A module is looked up by the hash of its
+# elaborated RTLIL and of this recipe, so the builds share what they have in common
+# and a run after an RTL change synthesizes only the modules it touched.
+recipe="synth -flatten -booth -noabc; dfflibmap; abc_speed -D $PERIOD_PS;$dont_use"
+
+synthesize() {
+  local module=$1 dir=$2 work=$2.tmp
+  rm -rf "$work"
+  mkdir -p "$work"
+  printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' >"$work/abc.constr"
+  {
+    for macro in "${MACROS[@]}"; do echo "read_liberty -lib $LIB_DIR/$macro.lib"; done
+    echo "read_rtlil $out/split/$module.il"
+    echo "hierarchy -top $module"
+    echo "synth -top $module -flatten -booth -noabc"
+    echo "opt_clean"
+    echo "rename -wire -suffix _reg t:\$_*DFF*"
+    echo "dfflibmap -liberty ${seq_lib[0]}$dont_use"
+    echo "abc -script $FLOW_HOME/scripts/abc_speed.script -D $PERIOD_PS -constr $work/abc.constr$lib_args$dont_use"
+    echo "opt_clean"
+    echo "hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L"
+    echo "setundef -zero"
+    echo "tee -q -o $work/stat.json stat -json$lib_args$macro_args"
+    echo "write_verilog -noattr -noexpr $work/netlist.v"
+  } >"$work/synth.ys"
+  local begin=$SECONDS
+  if ! yosys -q -l "$work/synth.log" -s "$work/synth.ys" >/dev/null 2>&1; then
+    echo "synthesis of $module failed, see $work/synth.log"
+    return 1
+  fi
+  echo $((SECONDS - begin)) >"$work/seconds"
+  mv "$work" "$dir"
+}
+
+: >"$out/modules.txt"
+for module in "${MODULES[@]}"; do
+  key=$({ echo "$recipe"; cat "$out/split/$module.il"; } | sha256sum | cut -c1-16)
+  dir=$cache/$module-$key
+  if [[ -n $ONLY && " $ONLY " != *" $module "* ]]; then
+    [[ -f $dir/netlist.v ]] || continue
+  elif [[ -f $dir/netlist.v ]]; then
+    echo "$module: netlist $key reused"
+  else
+    echo "$module: synthesis $key"
+    synthesize "$module" "$dir" || exit 1
+    echo "$module: $(cat "$dir/seconds") s"
+  fi
+  echo "$module $dir" >>"$out/modules.txt"
+done
+
+if [[ -n $ONLY ]]; then
+  echo "modules synthesized: $ONLY"
+  exit 0
+fi
+
+# One netlist of the build, every module once
+while read -r module dir; do cat "$dir/netlist.v"; done <"$out/modules.txt" >"$out/netlist.v.tmp"
+mv "$out/netlist.v.tmp" "$out/netlist.v"
+echo "netlist of $FILELIST: $out/netlist.v"
+
 # Setup timing
-# Resets are unbuffered before placement, so only data pins are timed. Ports carry
-# no input or output delay, so the paths timed are those between registers and macros.
-# The reset synchronizer drives every asynchronous reset pin on one unbuffered net, so its
-# paths are reported on their own first and then cut from the data paths, because the
-# reset tree is only built at placement.
+# Resets are unbuffered before placement, so only data pins are timed and the
+# recovery and removal checks of the asynchronous reset pins are left to layout.
+# The reset nets are listed on their own with their fanout, as they are not timed here.
+# Ports carry no input or output delay, so the paths timed are those between
+# registers and macros, within a unit and between units.
 if [[ $TIMING == 1 ]]; then
   {
     for file in "${cell_libs[@]}"; do echo "read_liberty $file"; done
@@ -91,9 +130,45 @@ if [[ $TIMING == 1 ]]; then
     echo "set sta_recovery_removal_checks_enabled 0"
     echo "create_clock -name clk -period $PERIOD_PS [get_ports clk]"
     echo "check_setup -verbose"
-    echo "puts \"== reset paths\""
-    echo "report_checks -path_delay max -from [get_cells u_rst_sync.sync_q_reg] -group_path_count 20 -endpoint_path_count 1 -format full -digits 1"
-    echo "set_false_path -from [get_cells u_rst_sync.sync_q_reg]"
+    cat <<'EOF'
+puts "== reset nets"
+set reset_pins 0
+foreach pin [get_fanout -from [get_ports rst_n] -flat -pin_levels 1 -trace_arcs all] {
+  if {[get_property $pin lib_pin_name] in {RESETN SETN}} {
+    incr reset_pins
+  }
+}
+puts "reset net rst_n reset_pins $reset_pins other_pins 0"
+set reset_flops [get_cells -quiet {u_rst_sync.* u_rst_tree.*}]
+if {[llength $reset_flops] == 0} {
+  puts "Error: no reset flop found"
+}
+foreach flop $reset_flops {
+  set frontier [get_pins -of_objects $flop -filter "direction == output"]
+  while {[llength $frontier] > 0} {
+    set driver [lindex $frontier 0]
+    set frontier [lrange $frontier 1 end]
+    set reset_pins 0
+    set other_pins 0
+    foreach pin [get_fanout -from $driver -flat -pin_levels 1 -trace_arcs all] {
+      if {[get_full_name $pin] == [get_full_name $driver]} {
+        continue
+      }
+      set cell [get_cells -of_objects $pin]
+      if {[regexp {^(INV|BUF)} [get_property $cell ref_name]]} {
+        lappend frontier [get_pins -of_objects $cell -filter "direction == output"]
+      } elseif {[get_property $pin lib_pin_name] in {RESETN SETN}} {
+        incr reset_pins
+      } else {
+        incr other_pins
+      }
+    }
+    if {$reset_pins + $other_pins > 0} {
+      puts "reset net [get_full_name $driver] reset_pins $reset_pins other_pins $other_pins"
+    }
+  }
+}
+EOF
     echo "puts \"== data paths\""
     echo "report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 -format full -digits 1"
     echo "report_tns -digits 1"
@@ -106,9 +181,10 @@ if [[ $TIMING == 1 ]]; then
     exit 1
   fi
   if grep -Eq '^Error|not found' "$out/sta.log"; then
-    echo "timing could not link the netlist, see $out/sta.log"
+    echo "timing could not link the netlist or find the reset flops, see $out/sta.log"
     exit 1
   fi
 fi
 
-"$PYTHON" syn/synth_summary.py "$out" "${units[@]}" | tee "$out/summary.txt"
+echo "run time $(($(date +%s) - started)) s"
+"$PYTHON" syn/synth_summary.py "$out" | tee "$out/summary.txt"

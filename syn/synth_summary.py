@@ -1,4 +1,4 @@
-"""Per-unit cell count and area, macro count and worst setup paths of one synth build."""
+"""Cells, area and macros per unit, reset nets and worst setup paths of one synth build."""
 
 import json
 import re
@@ -7,99 +7,134 @@ from collections import defaultdict
 from pathlib import Path
 
 MACRO_PREFIXES = ("fakeram", "fakeregfile")
+CHAIN_UNITS = ("mtp_duc", "mtp_cfr", "mtp_dpd", "mtp_out")
+WORST_LISTED = 10
 
 
-def unit_of(module, units):
-    name = module.split("$", 1)[0]
-    return name if name in units else "top level"
-
-
-def area_table(build, units):
-    stat = json.loads((build / "stat.json").read_text())
-    modules = {name.lstrip("\\"): data for name, data in stat["modules"].items()}
-    cells = defaultdict(int)
-    area = defaultdict(float)
-    instances = defaultdict(int)
-    macros = defaultdict(int)
-    for module, data in modules.items():
-        unit = unit_of(module, units)
-        instances[unit] += 1
-        # The area of a module includes its submodules, so theirs is taken off here
-        own_area = float(data.get("area", 0.0))
+def module_table(build):
+    """Own cells, area, macros and synthesis time of each module of the build."""
+    rows = {}
+    for line in (build / "modules.txt").read_text().splitlines():
+        module, directory = line.split()
+        directory = Path(directory)
+        stat = json.loads((directory / "stat.json").read_text())
+        modules = {name.lstrip("\\"): data for name, data in stat["modules"].items()}
+        if module not in modules:
+            raise SystemExit(f"no statistics of {module} in {directory}")
+        data = modules[module]
+        cells = macros = 0
         for cell_type, count in data.get("num_cells_by_type", {}).items():
             cell_type = cell_type.lstrip("\\")
-            if cell_type in modules:
-                own_area -= count * float(modules[cell_type].get("area", 0.0))
+            # Units below the chain and the top are counted in their own rows
+            if cell_type.startswith("mtp_"):
                 continue
             if cell_type.startswith(MACRO_PREFIXES):
-                macros[unit] += count
-            cells[unit] += count
-        area[unit] += own_area
-    return cells, area, instances, macros
+                macros += count
+            cells += count
+        seconds = int((directory / "seconds").read_text())
+        rows[module] = (cells, macros, float(data.get("area", 0.0)), seconds)
+    return rows
 
 
-def timing(build):
-    """Worst path per endpoint as (slack, start, end), for the reset and the data section."""
+def unit_of(name):
+    """Unit of an instance path from a timing report, with the chain for chain units."""
+    parts = name.replace("\\", "").split("/")
+    if len(parts) == 1:
+        return "top level"
+    if match := re.match(r"g_chain\[(\d+)\]\.u_chain$", parts[0]):
+        if len(parts) >= 3 and parts[1].startswith("u_"):
+            return f"{parts[1][2:]} {match.group(1)}"
+        return f"chain {match.group(1)}"
+    return parts[0][2:] if parts[0].startswith("u_") else parts[0]
+
+
+def read_timing(build):
+    """Reset nets, worst path per endpoint and the totals, from the OpenSTA log."""
     log = build / "sta.log"
     if not log.exists():
         return None
-    sections = {}
-    paths = None
+    section = None
+    resets = []
+    paths = []
+    totals = {}
     start = end = None
     for line in log.read_text().splitlines():
-        if match := re.match(r"^== (\w+) paths", line):
-            paths = sections.setdefault(match.group(1), [])
+        if match := re.match(r"^== (reset nets|data paths)$", line):
+            section = match.group(1)
+        elif section == "reset nets" and line.startswith("reset net"):
+            match = re.match(r"^reset net (\S+) reset_pins (\d+) other_pins (\d+)$", line)
+            if not match:
+                raise SystemExit(f"unparsed reset net line in {log}: {line}")
+            resets.append((match.group(1), int(match.group(2)), int(match.group(3))))
         elif match := re.match(r"^Startpoint: (\S+)", line):
             start = match.group(1)
         elif match := re.match(r"^Endpoint: (\S+)", line):
             end = match.group(1)
         elif match := re.match(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", line):
-            if start is None or end is None or paths is None:
+            if section != "data paths" or start is None or end is None:
                 raise SystemExit(f"unparsed path in {log}")
             paths.append((float(match.group(1)), start, end))
             start = end = None
-    for name in ("reset", "data"):
-        if not sections.get(name):
-            raise SystemExit(f"no timed {name} path in {log}")
-    return sections
-
-
-def instance_unit(pin):
-    head = pin.split("/", 1)[0] if "/" in pin else ""
-    for part in reversed(head.split(".")):
-        if part.startswith("u_"):
-            return part[2:]
-    return "top level"
+        elif match := re.match(r"^(tns|wns) max (-?[\d.]+)", line):
+            totals[match.group(1)] = float(match.group(2))
+    if not resets:
+        raise SystemExit(f"no reset net listed in {log}")
+    if not paths:
+        raise SystemExit(f"no timed data path in {log}")
+    if set(totals) != {"tns", "wns"}:
+        raise SystemExit(f"no total or worst negative slack in {log}")
+    return resets, paths, totals
 
 
 def main():
     build = Path(sys.argv[1])
-    units = set(sys.argv[2:])
-    cells, area, instances, macros = area_table(build, units)
-    print(f"{'unit':<12} {'instances':>9} {'cells':>9} {'macros':>6} {'area_um2':>12}")
-    for unit in sorted(cells, key=lambda name: (name == "top level", name)):
-        print(f"{unit:<12} {instances[unit]:>9} {cells[unit]:>9} {macros[unit]:>6} "
-              f"{area[unit]:>12.1f}")
-    print(f"{'total':<12} {'':>9} {sum(cells.values()):>9} {sum(macros.values()):>6} "
-          f"{sum(area.values()):>12.1f}")
+    chains = int((build / "split" / "chains.txt").read_text())
+    rows = module_table(build)
 
-    sections = timing(build)
-    if sections is None:
+    print(f"{'unit':<10} {'instances':>9} {'cells':>10} {'macros':>6} {'area_um2':>12} {'synth_s':>8}")
+    totals = [0, 0, 0.0]
+    for module, (cells, macros, area, seconds) in rows.items():
+        count = chains if module in CHAIN_UNITS or module == "mtp_chain" else 1
+        name = {"mtp_chain": "chain glue", "mtp_dfe": "top level"}.get(module, module[4:])
+        print(f"{name:<10} {count:>9} {cells * count:>10,} {macros * count:>6} "
+              f"{area * count:>12,.1f} {seconds:>8}")
+        totals[0] += cells * count
+        totals[1] += macros * count
+        totals[2] += area * count
+    synth_seconds = sum(row[3] for row in rows.values())
+    print(f"{'total':<10} {'':>9} {totals[0]:>10,} {totals[1]:>6} {totals[2]:>12,.1f} "
+          f"{synth_seconds:>8}")
+    print(f"synthesis time of every module once: {synth_seconds} s")
+
+    timing = read_timing(build)
+    if timing is None:
         print("timing not run")
         return
-    failing = []
-    for name in ("data", "reset"):
-        paths = sections[name]
-        worst = min(paths)
-        print(f"worst {name} path slack {worst[0]:.1f} ps: {worst[1]} -> {worst[2]}")
-        crossing = [path for path in paths if instance_unit(path[1]) != instance_unit(path[2])]
-        if name == "data" and crossing:
-            slack, start, end = min(crossing)
-            print(f"worst reported data path between units {slack:.1f} ps: {start} -> {end}")
-        failing += [(name,) + path for path in paths if path[0] < 0]
-    for name, slack, start, end in sorted(failing, key=lambda item: item[1]):
-        print(f"VIOLATED {name} {slack:.1f} {start} -> {end}")
+    resets, paths, slack_totals = timing
+
+    print("reset nets, not timed before layout (recovery and removal are checked after "
+          "the reset buffers are placed)")
+    print(f"  {'driver':<48} {'reset pins':>10} {'other pins':>10}")
+    for driver, reset_pins, other_pins in resets:
+        print(f"  {driver:<48} {reset_pins:>10,} {other_pins:>10,}")
+
+    worst = min(paths)
+    print(f"data paths timed: {len(paths)} endpoints reported, "
+          f"wns {slack_totals['wns']:.1f} ps, tns {slack_totals['tns']:.1f} ps")
+    print(f"worst data path slack {worst[0]:.1f} ps: {worst[1]} -> {worst[2]}")
+    crossing = [path for path in paths if unit_of(path[1]) != unit_of(path[2])]
+    if crossing:
+        slack, start, end = min(crossing)
+        print(f"worst reported data path between units {slack:.1f} ps: "
+              f"{unit_of(start)} -> {unit_of(end)}, {start} -> {end}")
+    else:
+        print("no reported data path between units")
+    for slack, start, end in sorted(paths)[:WORST_LISTED]:
+        state = "VIOLATED" if slack < 0 else "met"
+        print(f"  {state:<8} {slack:>8.1f}  {unit_of(start)} -> {unit_of(end)}: {start} -> {end}")
+    failing = [path for path in paths if path[0] < 0]
     if failing:
+        print(f"{len(failing)} of the reported endpoints fail")
         sys.exit(1)
 
 

@@ -3,15 +3,16 @@
 from dataclasses import dataclass
 
 import numpy as np
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 import regmap
 from mtp_harness import Harness
 from mtp_model import ChainConfig, LATENCY, Schedule, fixed, run_chain
 
-# The first clock out of reset (strobe 0, cycle 0 of the register file) has tb_cycle 2,
-# because tb_cycle restarts with the raw rst_n and the block synchronizes its release.
-CYCLE0 = 2
+# The first clock out of reset (strobe 0, cycle 0 of the register file) has tb_cycle 4,
+# because tb_cycle restarts with the raw rst_n, and the release passes the two flops of
+# the synchronizer and the two stages of the reset tree.
+CYCLE0 = 4
 MARKER_SPACING_STROBES = 233
 IMPORT_LUT = 1
 COMMIT_REASONS = {0: "accepted", 1: "pending occupied", 2: "invalid pulse bank", 3: "invalid LUT bank"}
@@ -159,6 +160,15 @@ class Dfe:
         """Only the commit write; returns (pslverr, register-file cycle of the access)."""
         error = await self.apb.write(self.regs["COMMIT"].address(), 1)
         return error, await self.cycle_after() - 1 - CYCLE0
+
+    async def first_clock_out_of_reset(self):
+        """Return just after the rising edge that starts tb_cycle CYCLE0, after a release."""
+        for _ in range(CYCLE0 + 2):
+            await FallingEdge(self.dut.clk)
+            if int(self.dut.tb_cycle.value) == CYCLE0 - 1:
+                await RisingEdge(self.dut.clk)
+                return
+        raise DfeTestError(f"tb_cycle {int(self.dut.tb_cycle.value)} never came to {CYCLE0 - 1}")
 
     async def cycle_after(self):
         """tb_cycle of the clock after the one an APB call just ended in, read mid-cycle."""

@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from dfe_env import Dfe, Stream, compare_dac, expect, model_chain, schedule_from
+from dfe_env import CYCLE0, Dfe, Stream, compare_dac, expect, model_chain, schedule_from
 from mtp_model import CarrierConfig, ChainConfig, stimulus
 
 TRIGGER_REGISTERS = {"COMMIT", "CAP_START", "SLOT_RELEASE", "EXP_START", "IMP_START"}
@@ -185,12 +185,12 @@ async def reset_mid_traffic(dut):
     # Release just after a rising edge and restart the player, so tvalid is high from the
     # first clock out of reset; the carriers are disabled there, so tready must stay low.
     # The player memory keeps its samples through the reset. The interface puts the first
-    # clock out of reset at tb_cycle 2.
+    # clock out of reset at tb_cycle CYCLE0.
     await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     completed_at = None
     await harness.start_players([0])
-    for _ in range(4):
+    for _ in range(CYCLE0 + 2):
         await FallingEdge(dut.clk)
         cycle = int(dut.tb_cycle.value)
         if int(dut.pready.value):
@@ -202,9 +202,9 @@ async def reset_mid_traffic(dut):
     await RisingEdge(dut.clk)
     dut.psel.value = 0
     dut.penable.value = 0
-    # pready is low in the first clock out of reset (tb_cycle 2), so the waiting read
-    # completes in the next one.
-    expect(completed_at == 3, f"the waiting APB read completed at tb_cycle {completed_at}, expected 3")
+    # pready is low in the first clock out of reset, so the waiting read completes in the next one.
+    expect(completed_at == CYCLE0 + 1,
+           f"the waiting APB read completed at tb_cycle {completed_at}, expected {CYCLE0 + 1}")
     dfe.note_reset()
     for _ in range(12):
         await FallingEdge(dut.clk)
@@ -221,7 +221,7 @@ async def reset_mid_traffic(dut):
     await dfe.write_chain(chain, config)
     k0 = await dfe.commit()
     strobe0 = dfe.first_accept(0) - 3 * k0
-    expect(strobe0 == 2, f"strobe 0 at tb_cycle {strobe0}, expected the first clock out of reset (2)")
+    expect(strobe0 == CYCLE0, f"strobe 0 at tb_cycle {strobe0}, expected the first clock out of reset ({CYCLE0})")
     recordings = await dfe.collect([chain])
     model = model_chain([first, None], schedule_from([(k0, config)]), k0 + 3000)
     compared = compare_dac(recordings[chain], model, strobe0, label="after reset")
@@ -234,14 +234,12 @@ async def apb_in_first_cycle_after_reset(dut):
     dfe = Dfe(dut, seed=25)
     await dfe.start()
     await dfe.harness.reset(cycles=5, asynchronous=True)
-    # Setup phase in the first clock out of reset (tb_cycle 2), access phase in the next,
-    # which must complete with no wait state.
-    await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    expect(int(dut.tb_cycle.value) == 1, f"tb_cycle {int(dut.tb_cycle.value)} one clock after the release")
-    await RisingEdge(dut.clk)
+    # Setup phase in the first clock out of reset (tb_cycle CYCLE0), access phase in the
+    # next, which must complete with no wait state.
+    await dfe.first_clock_out_of_reset()
     error = await dfe.apb.write(dfe.regs["CH_CAR0_NCO"].address(1), 0x12345678)
     after = await dfe.cycle_after()
     expect(not error, "pslverr on the first write after reset")
-    expect(after == 4, f"the first write completed in tb_cycle {after - 1}, expected 3 (no wait state)")
+    expect(after == CYCLE0 + 2,
+           f"the first write completed in tb_cycle {after - 1}, expected {CYCLE0 + 1} (no wait state)")
     expect(await dfe.read("CH_CAR0_NCO", 1) == 0x12345678, "first write after reset lost")

@@ -201,11 +201,8 @@ async def reset_mid_traffic_then_first_cycle_write(dut):
     dfe.note_reset()
 
     # The write of the NCO word has its setup phase in the first clock out of reset
-    # (tb_cycle 2) and must complete in the next one with no wait state.
-    await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    expect(int(dut.tb_cycle.value) == 1, f"tb_cycle {int(dut.tb_cycle.value)} one clock after the release")
-    await RisingEdge(dut.clk)
+    # (tb_cycle CYCLE0) and must complete in the next one with no wait state.
+    await dfe.first_clock_out_of_reset()
     nco = stimulus.fcw_for(21e6) & 0xFFFFFFFF
     error = await dfe.apb.write(regs["CH_CAR0_NCO"].address(0), nco)
     after = await dfe.cycle_after()

@@ -655,10 +655,7 @@ async def reset_with_latched_fault(dut):
     bench.monitor.start()
 
     # Setup phase in clock 0, access in clock 1
-    await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    expect(int(dut.tb_cycle.value) == 1, f"{label}: tb_cycle {int(dut.tb_cycle.value)} one clock after the release")
-    await RisingEdge(dut.clk)
+    await bench.dfe.first_clock_out_of_reset()
     reg = bench.regs["PA_STATUS"]
     value, error = await bench.dfe.apb.read(reg.address(pin_chain) if reg.stride else reg.address())
     after = await bench.dfe.cycle_after()

@@ -186,6 +186,17 @@ module mtp_align_ctrl
     fine_base_q <= (PhaseW + 1)'(coarse_phase_q) - (PhaseW + 1)'(FineSpan);
   end
 
+  // Jobs are taken from the second clock out of reset, so rst_n stays out of job_ready
+  logic accept_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= 1'b1;
+    end
+  end
+
   // Coarse pass counters
   logic [LagW:0] lags_left_q;
   logic [IndexW-1:0] window_first_q;
@@ -667,7 +678,7 @@ module mtp_align_ctrl
     end
   end
 
-  assign job_ready = rst_n && (state_q == StIdle);
+  assign job_ready = accept_q && (state_q == StIdle);
 
   // The flags of the job are for the job controller, and a tag wider than a
   // lag keeps the sign of the fine phases.

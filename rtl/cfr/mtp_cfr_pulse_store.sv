@@ -36,9 +36,19 @@ module mtp_cfr_pulse_store
   logic [RamAddrW-1:0] ram_addr[Banks];
   logic [PulseRowW-1:0] ram_rdata[Banks];
   logic last_bank_q;
+  logic accept_q;
 
   // Write admission
-  assign wr_ready = rst_n && !bank_busy[wr.bank] && !(rd_valid && rd_bank == wr.bank);
+  // Writes are taken from the second clock out of reset, so rst_n stays out of the ready logic
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= 1'b1;
+    end
+  end
+
+  assign wr_ready = accept_q && !bank_busy[wr.bank] && !(rd_valid && rd_bank == wr.bank);
   assign wr_fire  = wr_valid && wr_ready;
 
   // Bank RAMs, 32 of the 64 rows used

@@ -14,6 +14,9 @@ module mtp_dpd
     /* verilator lint_off SYNCASYNCNET */
     input  logic                 rst_n,
     /* verilator lint_on SYNCASYNCNET */
+    // Low with rst_n and released on the same clock, from its own reset leaf, so the port
+    // logic uses this copy and rst_n drives reset pins only
+    input  logic                 out_of_reset,
     input  mtp_tx_sample_t       composite,
     // Only the dpd field of the chain configuration is used here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -252,7 +255,7 @@ module mtp_dpd
   end
 
   // The port takes nothing in reset, and from the first clock after it any free bank
-  assign lut_wr_ready = rst_n && !bank_busy[lut_wr.bank];
+  assign lut_wr_ready = out_of_reset && !bank_busy[lut_wr.bank];
   assign wr_fire = lut_wr_valid && lut_wr_ready;
 
   // The accepted write is registered to keep the port off the LUT enable

@@ -11,6 +11,9 @@ module mtp_duc
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                        rst_n,
     /* verilator lint_on SYNCASYNCNET */
+    // Low with rst_n and released on the same clock, from its own reset leaf, so the port
+    // logic uses this copy and rst_n drives reset pins only
+    input  logic                                        out_of_reset,
     input  logic                                        strobe,
     input  logic                                        marker,
     // Only the chain enable and the carrier slices are used
@@ -75,7 +78,7 @@ module mtp_duc
   // Carrier ports
   always_comb begin
     for (int unsigned c = 0; c < CarriersPerChain; c++) begin
-      car_tready[c] = rst_n && strobe && active_now[c];
+      car_tready[c] = out_of_reset && strobe && active_now[c];
       carrier_in[c] = (car_tready[c] && car_tvalid[c]) ? mtp_iq_t'(car_tdata[c]) : '0;
     end
   end

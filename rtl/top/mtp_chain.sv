@@ -3,7 +3,14 @@ module mtp_chain
   import mtp_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+
+    // Reset leaves of the chain units
+    input logic duc_rst_n,
+    input logic cfr_rst_n,
+    input logic dpd_rst_n,
+    input logic out_rst_n,
+    input logic duc_out_of_reset,
+    input logic dpd_out_of_reset,
 
     input logic           strobe,
     input logic           marker,
@@ -51,7 +58,8 @@ module mtp_chain
   // Upconversion
   mtp_duc u_duc (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (duc_rst_n),
+      .out_of_reset   (duc_out_of_reset),
       .strobe         (strobe),
       .marker         (marker),
       .chain_cfg      (chain_cfg),
@@ -66,7 +74,7 @@ module mtp_chain
   // Crest reduction
   mtp_cfr u_cfr (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (cfr_rst_n),
       .din           (composite),
       .pulse_wr_valid(pulse_wr_valid),
       .pulse_wr_ready(pulse_wr_ready),
@@ -80,7 +88,8 @@ module mtp_chain
   // Interpolation and predistortion
   mtp_dpd u_dpd (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (dpd_rst_n),
+      .out_of_reset (dpd_out_of_reset),
       .composite    (crest_reduced),
       .chain_cfg    (chain_cfg),
       .pair         (predistorted),
@@ -97,7 +106,7 @@ module mtp_chain
   // Output stage
   mtp_out u_out (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (out_rst_n),
       .din          (predistorted),
       .chain_cfg    (chain_cfg),
       .dac_data     (dac_data),

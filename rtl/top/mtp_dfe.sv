@@ -157,14 +157,48 @@ module mtp_dfe
   logic                                   nmse_done;
   mtp_nmse_result_t                       nmse_result;
 
-  // Reset release
-  logic                                   rst_sync_n;
+  // Reset tree leaves
+  localparam int unsigned RstCfg = 0;
+  localparam int unsigned RstObs = 1;
+  localparam int unsigned RstCap = 2;
+  localparam int unsigned RstDma = 3;
+  localparam int unsigned RstAlign = 4;
+  localparam int unsigned RstAdapt = 5;
+  localparam int unsigned RstCoef = 6;
+  localparam int unsigned RstTop = 7;
+  localparam int unsigned RstUnits = 8;
+  localparam int unsigned RstDuc = 0;
+  localparam int unsigned RstCfr = 1;
+  localparam int unsigned RstDpd = 2;
+  localparam int unsigned RstOut = 3;
+  localparam int unsigned RstDucPort = 4;
+  localparam int unsigned RstDpdPort = 5;
+  localparam int unsigned RstChainLeaves = 6;
+
+  logic                                     rst_sync_n;
+  logic [ RstUnits-1:0]                     unit_rst_n;
+  logic [NumChains-1:0][RstChainLeaves-1:0] chain_rst_n;
+  logic                                     top_rst_n;
 
   mtp_rst_sync u_rst_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
       .rst_n_out(rst_sync_n)
   );
+
+  mtp_rst_tree #(
+      .Units      (RstUnits),
+      .Chains     (NumChains),
+      .ChainLeaves(RstChainLeaves)
+  ) u_rst_tree (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .release_n  (rst_sync_n),
+      .unit_rst_n (unit_rst_n),
+      .chain_rst_n(chain_rst_n)
+  );
+
+  assign top_rst_n = unit_rst_n[RstTop];
 
   // Register file and commit
   mtp_cfg_t        cfg;
@@ -179,7 +213,7 @@ module mtp_dfe
       .NumChains(NumChains)
   ) u_cfg (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_n             (unit_rst_n[RstCfg]),
       .paddr             (paddr),
       .psel              (psel),
       .penable           (penable),
@@ -248,38 +282,43 @@ module mtp_dfe
 
   for (genvar c = 0; c < NumChains; c++) begin : g_chain
     mtp_chain u_chain (
-        .clk            (clk),
-        .rst_n          (rst_sync_n),
-        .strobe         (strobe),
-        .marker         (marker),
-        .chain_cfg      (cfg.chain[c]),
-        .car_tdata      (car_tdata[c*CarriersPerChain+:CarriersPerChain]),
-        .car_tvalid     (car_tvalid[c*CarriersPerChain+:CarriersPerChain]),
-        .car_tready     (car_tready[c*CarriersPerChain+:CarriersPerChain]),
-        .pulse_wr_valid (pulse_wr_valid[c]),
-        .pulse_wr_ready (pulse_wr_ready[c]),
-        .pulse_wr       (pulse_wr),
-        .lut_wr_valid   (lut_wr_valid[c]),
-        .lut_wr_ready   (lut_wr_ready[c]),
-        .lut_wr         (lut_wr),
-        .lut_bank_own   (lut_bank_own[c]),
-        .lut_bank_sel   (lut_bank_sel[c]),
-        .ref_pair       (ref_pairs[c]),
-        .dac_data       (dac_data[c]),
-        .dac_valid      (dac_valid[c]),
-        .pa_fault       (pa_fault[c]),
-        .pa_clear       (pa_clear[c]),
-        .pa_en          (pa_en[c]),
-        .pa_ramp        (pa_ramp[c]),
-        .pa_status      (pa_status[c]),
-        .pa_fault_set   (pa_fault_set[c]),
-        .underflow_event(chain_events[c].underflow),
-        .sum_sat_event  (chain_events[c].sum_sat),
-        .cfr_miss_event (chain_events[c].cfr_miss),
-        .clip_event     (chain_events[c].clip),
-        .hb_sat_event   (chain_events[c].hb_sat),
-        .dpd_sat_event  (chain_events[c].dpd_sat),
-        .out_sat_event  (chain_events[c].out_sat)
+        .clk             (clk),
+        .duc_rst_n       (chain_rst_n[c][RstDuc]),
+        .cfr_rst_n       (chain_rst_n[c][RstCfr]),
+        .dpd_rst_n       (chain_rst_n[c][RstDpd]),
+        .out_rst_n       (chain_rst_n[c][RstOut]),
+        .duc_out_of_reset(chain_rst_n[c][RstDucPort]),
+        .dpd_out_of_reset(chain_rst_n[c][RstDpdPort]),
+        .strobe          (strobe),
+        .marker          (marker),
+        .chain_cfg       (cfg.chain[c]),
+        .car_tdata       (car_tdata[c*CarriersPerChain+:CarriersPerChain]),
+        .car_tvalid      (car_tvalid[c*CarriersPerChain+:CarriersPerChain]),
+        .car_tready      (car_tready[c*CarriersPerChain+:CarriersPerChain]),
+        .pulse_wr_valid  (pulse_wr_valid[c]),
+        .pulse_wr_ready  (pulse_wr_ready[c]),
+        .pulse_wr        (pulse_wr),
+        .lut_wr_valid    (lut_wr_valid[c]),
+        .lut_wr_ready    (lut_wr_ready[c]),
+        .lut_wr          (lut_wr),
+        .lut_bank_own    (lut_bank_own[c]),
+        .lut_bank_sel    (lut_bank_sel[c]),
+        .ref_pair        (ref_pairs[c]),
+        .dac_data        (dac_data[c]),
+        .dac_valid       (dac_valid[c]),
+        .pa_fault        (pa_fault[c]),
+        .pa_clear        (pa_clear[c]),
+        .pa_en           (pa_en[c]),
+        .pa_ramp         (pa_ramp[c]),
+        .pa_status       (pa_status[c]),
+        .pa_fault_set    (pa_fault_set[c]),
+        .underflow_event (chain_events[c].underflow),
+        .sum_sat_event   (chain_events[c].sum_sat),
+        .cfr_miss_event  (chain_events[c].cfr_miss),
+        .clip_event      (chain_events[c].clip),
+        .hb_sat_event    (chain_events[c].hb_sat),
+        .dpd_sat_event   (chain_events[c].dpd_sat),
+        .out_sat_event   (chain_events[c].out_sat)
     );
   end
 
@@ -302,7 +341,7 @@ module mtp_dfe
       .NumChains(NumChains)
   ) u_obs (
       .clk           (clk),
-      .rst_n         (rst_sync_n),
+      .rst_n         (unit_rst_n[RstObs]),
       .obs_cfg       (cfg.obs),
       .cap_start     (cmd.cap_start),
       .cap_chain     (cmd.cap_chain),
@@ -343,8 +382,8 @@ module mtp_dfe
   logic                release_wait_q;
   logic [CapSlotW-1:0] release_wait_slot_q;
 
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
+  always_ff @(posedge clk or negedge top_rst_n) begin
+    if (!top_rst_n) begin
       release_wait_q      <= 1'b0;
       release_wait_slot_q <= '0;
     end else begin
@@ -387,7 +426,7 @@ module mtp_dfe
 
   mtp_cap u_cap (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_n             (unit_rst_n[RstCap]),
       .arb_cfg           (cfg.arb),
       .cap_len           (cfg.obs.cap_len),
       .ref_push_valid    (ref_push_valid),
@@ -430,7 +469,7 @@ module mtp_dfe
       .NumChains(NumChains)
   ) u_dma (
       .clk              (clk),
-      .rst_n            (rst_sync_n),
+      .rst_n            (unit_rst_n[RstDma]),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),
@@ -499,7 +538,7 @@ module mtp_dfe
       .NumChains(NumChains)
   ) u_lut_wr_merge (
       .clk          (clk),
-      .rst_n        (rst_sync_n),
+      .rst_n        (top_rst_n),
       .import_valid (import_lut_valid),
       .import_ready (import_lut_ready),
       .import_wr    (import_lut),
@@ -531,7 +570,7 @@ module mtp_dfe
 
   mtp_align u_align (
       .clk           (clk),
-      .rst_n         (rst_sync_n),
+      .rst_n         (unit_rst_n[RstAlign]),
       .lag_range     (cfg.adapt.lag_range),
       .conf_threshold(cfg.adapt.conf_threshold),
       .job_valid     (align_job_valid),
@@ -570,7 +609,7 @@ module mtp_dfe
 
   mtp_adapt u_adapt (
       .clk            (clk),
-      .rst_n          (rst_sync_n),
+      .rst_n          (unit_rst_n[RstAdapt]),
       .noise_power    (cfg.adapt.noise_power),
       .pivot_threshold(cfg.adapt.pivot_threshold),
       .lambda         (cfg.adapt.lambda),
@@ -617,7 +656,7 @@ module mtp_dfe
       .NumChains(NumChains)
   ) u_coef (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_n             (unit_rst_n[RstCoef]),
       .adapt_enable      (adapt_enable),
       .mu                (adapt_mu),
       .basis             (basis),

@@ -270,6 +270,55 @@ async def sync_and_reset(dut):
         assert int(dut.rst_n_out.value) == 1
 
 
+# Reset tree
+
+TREE_LEAVES = 9
+TREE_STAGES = 2
+
+
+def tree_leaves(dut):
+    """All leaves as one integer, with the chain leaves above the unit leaves."""
+    return (resolved(dut.chain_rst_n) << 3) | resolved(dut.unit_rst_n)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def rst_tree_release(dut):
+    """Assertion clears every leaf at once, and every leaf rises on the same clock, the
+    second after the synchronizer output and the fourth after rst_n is sampled high."""
+    rng = random.Random(43)
+    everyone = (1 << TREE_LEAVES) - 1
+    dut.rst_n.value = 0
+    await Timer(1, unit="ps")
+    await start_clock(dut)
+
+    for trial in range(40):
+        # Hold reset for a few clocks, with a check that nothing leaves it meanwhile
+        for _ in range(rng.randint(1, 4)):
+            await FallingEdge(dut.clk)
+            assert tree_leaves(dut) == 0, f"trial {trial}: a leaf high in reset"
+            assert int(dut.release_n.value) == 0
+
+        # Release between edges, then count the edges that sample rst_n high
+        await Timer(rng.randint(1, CLOCK_PS // 2 - 1), unit="ps")
+        dut.rst_n.value = 1
+        for edge in range(1, 2 + TREE_STAGES + 3):
+            await RisingEdge(dut.clk)
+            await Timer(10, unit="ps")
+            leaves = tree_leaves(dut)
+            assert int(dut.release_n.value) == (1 if edge >= 2 else 0), f"trial {trial}: synchronizer at edge {edge}"
+            expected = everyone if edge >= 2 + TREE_STAGES else 0
+            assert leaves == expected, f"trial {trial}: leaves {leaves:#05x} after edge {edge}, expected {expected:#05x}"
+
+        # Assert at a random point of a random clock, with no edge in between
+        for _ in range(rng.randint(0, 20)):
+            await RisingEdge(dut.clk)
+        await Timer(rng.randint(20, CLOCK_PS - 20), unit="ps")
+        dut.rst_n.value = 0
+        await Timer(1, unit="ps")
+        assert tree_leaves(dut) == 0, f"trial {trial}: leaves {tree_leaves(dut):#05x} after the assertion"
+        assert int(dut.release_n.value) == 0
+
+
 # Delay
 
 

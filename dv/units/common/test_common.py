@@ -77,6 +77,11 @@ def test_sync():
                testcase="sync_and_reset")
 
 
+def test_rst_tree():
+    simrun.run("tb_common_rst_tree", "tb_common", COMMON + [HERE / "tb_common_rst_tree.sv"], "rst_tree",
+               testcase="rst_tree_release")
+
+
 def test_delay():
     simrun.run("tb_common_delay", "tb_common", COMMON + [HERE / "tb_common_delay.sv"], "delay",
                testcase="delay_lines")

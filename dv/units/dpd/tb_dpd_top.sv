@@ -58,6 +58,7 @@ module tb_dpd_top
   mtp_dpd u_dpd (
       .clk          (clk),
       .rst_n        (rst_n),
+      .out_of_reset (rst_n),
       .composite    (composite),
       .chain_cfg    (chain_cfg),
       .pair         (pair),

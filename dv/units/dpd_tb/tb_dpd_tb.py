@@ -170,6 +170,7 @@ class Bench:
 
     async def start(self):
         self.dut.rst_n.value = 0
+        self.dut.out_of_reset.value = 0
         self.dut.composite.value = 0
         self.dut.lut_wr_valid.value = 0
         self.dut.lut_wr.value = 0
@@ -204,6 +205,7 @@ class Bench:
             if rst_n != plan.rst_n[clock]:
                 rst_n = bool(plan.rst_n[clock])
                 dut.rst_n.value = int(rst_n)
+                dut.out_of_reset.value = int(rst_n)
                 if not rst_n:
                     # A write source is reset with the unit, so pending writes are dropped.
                     queue.clear()

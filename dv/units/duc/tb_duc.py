@@ -54,6 +54,7 @@ class Bench:
     async def start(self):
         dut = self.dut
         dut.rst_n.value = 0
+        dut.out_of_reset.value = 0
         dut.strobe.value = 0
         dut.marker.value = 0
         dut.chain_cfg.value = 0
@@ -68,6 +69,7 @@ class Bench:
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             dut.rst_n.value = 0
+            dut.out_of_reset.value = 0
             dut.strobe.value = 1
             dut.marker.value = self.rng.getrandbits(1)
             dut.chain_cfg.value = self.rng.getrandbits(CHAIN_CFG_W) | ENABLE_BITS
@@ -88,6 +90,7 @@ class Bench:
         for cycle in range(cycles):
             await FallingEdge(dut.clk)
             dut.rst_n.value = 1
+            dut.out_of_reset.value = 1
             k, phase = divmod(cycle, 3)
             if phase == 0:
                 entry = strobes[k]

@@ -1,0 +1,88 @@
+# Yosys script that cuts one build into the modules synthesized on their own
+#
+# Every unit, one chain and the top level are written as RTLIL under their plain
+# names, and the chain and the top keep the modules below them as blackboxes.
+# Reading the whole build first gives each unit exactly the parameters it has there.
+
+set filelist $::env(FILELIST)
+set out $::env(SPLIT_DIR)
+set shared_units [split $::env(SHARED_UNITS) " "]
+set chain_units [split $::env(CHAIN_UNITS) " "]
+
+foreach macro [split $::env(MACRO_LIBS) " "] {
+  yosys read_liberty -lib $macro
+}
+yosys read_slang -DSYNTHESIS --keep-hierarchy -F rtl/$filelist.f --top mtp_dfe
+yosys hierarchy -top mtp_dfe
+yosys tee -q -o $out/modules.txt ls
+set modules [lrange [split [string trim [read [open $out/modules.txt]]] "\n"] 1 end]
+set modules [lmap name $modules {string trim $name}]
+
+proc derived {modules name path} {
+  set wanted "$name\$mtp_dfe.$path"
+  if {[lsearch -exact $modules $wanted] < 0} {
+    error "module $wanted not found in the elaborated build"
+  }
+  return $wanted
+}
+
+# Rename a module and the cells that instantiate it
+proc rename_module {old new} {
+  yosys chtype -map $old $new
+  yosys rename $old $new
+}
+
+set chain_count 0
+while {[lsearch -exact $modules "mtp_chain\$mtp_dfe.g_chain\[$chain_count\].u_chain"] >= 0} {
+  incr chain_count
+}
+if {$chain_count == 0} {
+  error "no transmit chain in the elaborated build"
+}
+set fd [open $out/chains.txt w]
+puts $fd $chain_count
+close $fd
+
+yosys design -save full
+
+# Units, each with its own submodules
+foreach unit $shared_units {
+  yosys design -load full
+  set name [derived $modules $unit u_[string range $unit 4 end]]
+  yosys hierarchy -top $name
+  rename_module $name $unit
+  yosys write_rtlil $out/$unit.il
+}
+foreach unit $chain_units {
+  yosys design -load full
+  set name [derived $modules $unit "g_chain\[0\].u_chain.u_[string range $unit 4 end]"]
+  yosys hierarchy -top $name
+  rename_module $name $unit
+  yosys write_rtlil $out/$unit.il
+}
+
+# One chain, its units as blackboxes
+yosys design -load full
+set chain [derived $modules mtp_chain "g_chain\[0\].u_chain"]
+yosys hierarchy -top $chain
+foreach unit $chain_units {
+  rename_module [derived $modules $unit "g_chain\[0\].u_chain.u_[string range $unit 4 end]"] $unit
+  yosys blackbox $unit
+}
+yosys hierarchy -top $chain
+rename_module $chain mtp_chain
+yosys write_rtlil $out/mtp_chain.il
+
+# Top level, every chain an instance of the one chain module
+yosys design -load full
+foreach unit $shared_units {
+  rename_module [derived $modules $unit u_[string range $unit 4 end]] $unit
+  yosys blackbox $unit
+}
+rename_module $chain mtp_chain
+for {set index 1} {$index < $chain_count} {incr index} {
+  yosys chtype -map [derived $modules mtp_chain "g_chain\[$index\].u_chain"] mtp_chain
+}
+yosys blackbox mtp_chain
+yosys hierarchy -top mtp_dfe
+yosys write_rtlil $out/mtp_dfe.il
