@@ -30,12 +30,12 @@ elab-%:
 timing:
 	syn/unit_timing.sh
 
-# The one-chain build is timed whole and the four-chain build synthesized for its size.
-# The second runs even when the first fails on timing, and either failure fails the target.
+# Both builds are synthesized and timed whole. The one-chain build reuses the modules it
+# shares with the four-chain build, and it runs even when the first fails on timing.
 synth:
-	BUILD=$(abspath $(BUILD))/synth FILELIST=mtp_dfe_1ch PYTHON=$(PYTHON) syn/synth.sh; \
+	BUILD=$(abspath $(BUILD))/synth FILELIST=mtp_dfe PYTHON=$(PYTHON) syn/synth.sh; \
 	status=$$?; \
-	BUILD=$(abspath $(BUILD))/synth FILELIST=mtp_dfe TIMING=0 PYTHON=$(PYTHON) syn/synth.sh && \
+	BUILD=$(abspath $(BUILD))/synth FILELIST=mtp_dfe_1ch PYTHON=$(PYTHON) syn/synth.sh && \
 	exit $$status
 
 tables:

@@ -91,9 +91,30 @@ Reset
 -----
 
 ``rst_n`` resets the whole block, because there is one clock domain. It acts at once when it
-falls. Its release passes through a two-flop synchronizer, so if rising edge E0 is the first
-at which ``rst_n`` is sampled high, the clock cycle that begins at the next rising edge E1 is
-the first cycle out of reset. That cycle is strobe 0 of the carrier strobe.
+falls: every flop of the reset tree is cleared by ``rst_n`` itself, so the reset reaches every
+unit in the same instant, with no clock running. The release is synchronous. It passes the
+two flops of the synchronizer and then a registered reset tree of two stages, with one
+branch per shared unit and one per chain, and one leaf per unit. Every leaf is the same
+number of clocks from the synchronizer, so every unit leaves reset on the same clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - rising edge
+     - what happens
+   * - E0
+     - the first edge at which ``rst_n`` is sampled high, the first synchronizer flop rises
+   * - E1
+     - the synchronizer output rises
+   * - E2
+     - the branch flops rise
+   * - E3
+     - every leaf rises, and the cycle that begins here is the first cycle out of reset
+
+The first cycle out of reset is strobe 0 of the carrier strobe. A source that starts at the
+release of ``rst_n`` must therefore expect three clocks in which the block is still in
+reset.
 
 While the block is in reset, no port accepts or starts a transfer. Every ``car_tready`` is
 low, ``pready`` is low so an APB transfer waits, ``dac_valid`` and ``pa_en`` are low, the AXI
@@ -103,6 +124,16 @@ that is waiting when the reset ends completes in the second cycle out of reset.
 After reset every chain and carrier is disabled, the predistorter is in bypass and the
 register values are those of :doc:`registers`. The LUT and pulse bank contents are unknown
 and every bank is marked invalid until it is imported.
+
+Inside the block the reset is kept out of the port logic. Where a unit's port must be
+closed in reset and open from the first cycle out of reset (the carrier ports and the LUT
+write port of each chain), it takes its own copy of the release from a separate tree leaf,
+so the leaves that drive the reset pins drive nothing else. The pulse write port of each CFR
+stage and the job port of time alignment take their first transfer one clock later, in the
+second cycle out of reset, because their ready is registered. No transfer can reach either
+port earlier, because their sources are idle until software starts an import or a job.
+The asynchronous reset pins are timed for recovery and removal only after layout, when the
+reset tree has its buffers.
 
 Carrier ports
 -------------

@@ -17,8 +17,8 @@ Unit tests
      - cases
    * - ``dv/units/common``
      - FIFO order, count and backpressure; both RAM wrappers in behavioural and macro views;
-       synchronizers; delay; magnitude on corners and 220,000 random samples; reciprocal on
-       all 65,536 inputs
+       synchronizers; reset tree assertion and release clock; delay; magnitude on corners and
+       220,000 random samples; reciprocal on all 65,536 inputs
    * - ``dv/units/cfg``
      - reset values and access types against the header, unmapped addresses, commit snapshot
        (DR-3), commit timing, import acceptance and bank validity (DR-2, R2-5), commands,

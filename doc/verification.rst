@@ -264,8 +264,10 @@ Python side
 ``mtp_harness.Harness`` starts the 2,712 ps clock, resets, and loads, starts, waits for and
 dumps the players, recorders and feedback source from numpy arrays. ``Harness.reset`` holds
 ``rst_n`` low for a number of clocks at any time, from just after a rising edge or from a
-falling edge, and releases it just after a rising edge, so an APB call made right after it
-has its setup phase in the first clock out of reset. ``mtp_harness.sources`` lists the files of
+falling edge, and releases it just after a rising edge. An APB call made right after it waits
+through the release of the reset tree and completes in the second clock out of reset. A test
+that needs its setup phase in the first clock out of reset (tb_cycle 4) first calls
+``Dfe.first_clock_out_of_reset``. ``mtp_harness.sources`` lists the files of
 a build, the stand-in included. The memory files are written to ``harness_files`` in the
 simulator's working directory, so a test passes a folder under its build folder as
 ``test_dir``.

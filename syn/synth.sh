@@ -7,6 +7,7 @@ cd "$(dirname "$0")/.."
 BUILD=$(realpath -m "${BUILD:-build/synth}")
 FILELIST=${FILELIST:-mtp_dfe}
 TIMING=${TIMING:-1}
+TIMING_ONLY=${TIMING_ONLY:-0}
 ONLY=${ONLY:-}
 PERIOD_PS=2713
 LIB_DIR=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -15,7 +16,8 @@ export TMPDIR=/tmp
 
 SHARED_UNITS=(mtp_cfg mtp_obs mtp_cap mtp_dma mtp_align mtp_adapt mtp_coef)
 CHAIN_UNITS=(mtp_duc mtp_cfr mtp_dpd mtp_out)
-MODULES=("${CHAIN_UNITS[@]}" "${SHARED_UNITS[@]}" mtp_chain mtp_dfe)
+MODULES=(mtp_dfe mtp_chain mtp_cfg mtp_obs mtp_cap mtp_dma mtp_out mtp_coef mtp_align mtp_adapt
+  mtp_duc mtp_cfr mtp_dpd)
 MACROS=(fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64)
 DONT_USE=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
 
@@ -23,8 +25,16 @@ started=$(date +%s)
 out=$BUILD/$FILELIST
 cache=$BUILD/modules
 mkdir -p "$BUILD/lib" "$cache" "$out"
-rm -rf "$out"/{split,netlist.v,modules.txt,sta.tcl,sta.log,summary.txt}
-mkdir -p "$out/split"
+rm -f "$out"/{sta.tcl,sta.log,summary.txt}
+if [[ $TIMING_ONLY == 1 ]]; then
+  [[ -f $out/netlist.v && -f $out/modules.txt ]] || {
+    echo "no netlist of $FILELIST to time in $out"
+    exit 1
+  }
+else
+  rm -rf "$out"/{split,netlist.v,modules.txt}
+  mkdir -p "$out/split"
+fi
 
 # Slow-corner RVT cell libraries, unpacked once
 for file in "$LIB_DIR"/asap7sc7p5t_{AO,OA,SIMPLE}_RVT_SS_nldm_211120.lib.gz \
@@ -46,18 +56,9 @@ for macro in "${MACROS[@]}"; do
   macro_files+=" $LIB_DIR/$macro.lib"
 done
 
-# Cut the build into its units, one chain and the top level
-echo "elaboration of $FILELIST"
-if ! FILELIST=$FILELIST SPLIT_DIR=$out/split SHARED_UNITS="${SHARED_UNITS[*]}" \
-  CHAIN_UNITS="${CHAIN_UNITS[*]}" MACRO_LIBS="${macro_files# }" \
-  yosys -q -l "$out/split.log" -c syn/synth_split.tcl >/dev/null 2>&1; then
-  echo "elaboration failed, see $out/split.log"
-  exit 1
-fi
-
-# One synthesis per distinct module. A module is looked up by the hash of its
-# elaborated RTLIL and of this recipe, so the builds share what they have in common
-# and a run after an RTL change synthesizes only the modules it touched.
+# One synthesis per distinct module. A module is looked up by a key made of its
+# elaborated RTLIL, its source files and this recipe, so the builds share what they
+# have in common and a run after an RTL change synthesizes only the modules it touched.
 recipe="synth -flatten -booth -noabc; dfflibmap; abc_speed -D $PERIOD_PS;$dont_use"
 
 synthesize() {
@@ -89,31 +90,47 @@ synthesize() {
   mv "$work" "$dir"
 }
 
-: >"$out/modules.txt"
-for module in "${MODULES[@]}"; do
-  key=$({ echo "$recipe"; cat "$out/split/$module.il"; } | sha256sum | cut -c1-16)
-  dir=$cache/$module-$key
-  if [[ -n $ONLY && " $ONLY " != *" $module "* ]]; then
-    [[ -f $dir/netlist.v ]] || continue
-  elif [[ -f $dir/netlist.v ]]; then
-    echo "$module: netlist $key reused"
-  else
-    echo "$module: synthesis $key"
-    synthesize "$module" "$dir" || exit 1
-    echo "$module: $(cat "$dir/seconds") s"
+synthesize_build() {
+  # Cut the build into its units, one chain and the top level
+  echo "elaboration of $FILELIST"
+  if ! FILELIST=$FILELIST SPLIT_DIR=$out/split SHARED_UNITS="${SHARED_UNITS[*]}" \
+    CHAIN_UNITS="${CHAIN_UNITS[*]}" MACRO_LIBS="${macro_files# }" \
+    yosys -q -l "$out/split.log" -c syn/synth_split.tcl >/dev/null 2>&1; then
+    echo "elaboration failed, see $out/split.log"
+    return 1
   fi
-  echo "$module $dir" >>"$out/modules.txt"
-done
 
-if [[ -n $ONLY ]]; then
-  echo "modules synthesized: $ONLY"
-  exit 0
+  : >"$out/modules.txt"
+  for module in "${MODULES[@]}"; do
+    key=$("$PYTHON" syn/rtlil_key.py "$out/split/$module.il" "$recipe") || return 1
+    dir=$cache/$module-$key
+    if [[ -n $ONLY && " $ONLY " != *" $module "* ]]; then
+      [[ -f $dir/netlist.v ]] || continue
+    elif [[ -f $dir/netlist.v ]]; then
+      echo "$module: netlist $key reused"
+    else
+      echo "$module: synthesis $key"
+      synthesize "$module" "$dir" || return 1
+      echo "$module: $(cat "$dir/seconds") s"
+    fi
+    echo "$module $dir" >>"$out/modules.txt"
+  done
+
+  if [[ -n $ONLY ]]; then
+    echo "modules synthesized: $ONLY"
+    return 0
+  fi
+
+  # One netlist of the build, every module once
+  while read -r module dir; do cat "$dir/netlist.v"; done <"$out/modules.txt" >"$out/netlist.v.tmp"
+  mv "$out/netlist.v.tmp" "$out/netlist.v"
+  echo "netlist of $FILELIST: $out/netlist.v"
+}
+
+if [[ $TIMING_ONLY != 1 ]]; then
+  synthesize_build || exit 1
+  [[ -z $ONLY ]] || exit 0
 fi
-
-# One netlist of the build, every module once
-while read -r module dir; do cat "$dir/netlist.v"; done <"$out/modules.txt" >"$out/netlist.v.tmp"
-mv "$out/netlist.v.tmp" "$out/netlist.v"
-echo "netlist of $FILELIST: $out/netlist.v"
 
 # Setup timing
 # Resets are unbuffered before placement, so only data pins are timed and the

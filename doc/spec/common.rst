@@ -153,6 +153,12 @@ receiver to sample it twice.
 ``mtp_rst_sync`` drives ``rst_n_out`` low as soon as ``rst_n_in`` falls. After
 ``rst_n_in`` rises, ``rst_n_out`` rises on the second rising edge of ``clk``.
 
+``mtp_rst_tree`` distributes the output of ``mtp_rst_sync`` (``release_n``). It has a
+branch flop and a leaf flop for each of ``Units`` shared units, and for each of ``Chains``
+chains a branch flop with ``ChainLeaves`` leaf flops behind it. Every flop is cleared by
+``rst_n`` directly, and every leaf rises on the second rising edge after ``release_n``
+rises.
+
 Delay line (mtp_delay)
 ----------------------
 

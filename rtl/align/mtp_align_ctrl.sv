@@ -473,7 +473,7 @@ module mtp_align_ctrl
       end else begin
         case (state_q)
           StIdle: begin
-            if (job_valid) begin
+            if (job_valid && job_ready) begin
               chain_q <= job.chain;
               slot_q <= job.slot;
               threshold_q <= conf_threshold;
