@@ -74,7 +74,10 @@ rename_module $chain mtp_chain
 yosys write_rtlil $out/mtp_chain.il
 
 # Top level, every chain an instance of the one chain module
+# The flops of the reset tree are alike, so synthesis would merge them into one flop per
+# stage. They are kept apart, because each leaf must drive the reset pins of its own unit.
 yosys design -load full
+yosys setattr -set keep 1 mtp_rst_tree*/t:*dff*
 foreach unit $shared_units {
   rename_module [derived $modules $unit u_[string range $unit 4 end]] $unit
   yosys blackbox $unit

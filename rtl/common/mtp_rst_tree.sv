@@ -27,25 +27,35 @@ module mtp_rst_tree #(
   /* verilator lint_on SYNCASYNCNET */
 
   // Shared units
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unit_branch_q <= '0;
-      unit_leaf_q   <= '0;
-    end else begin
-      unit_branch_q <= {Units{release_n}};
-      unit_leaf_q   <= unit_branch_q;
+  for (genvar u = 0; u < Units; u++) begin : g_unit
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        unit_branch_q[u] <= 1'b0;
+        unit_leaf_q[u]   <= 1'b0;
+      end else begin
+        unit_branch_q[u] <= release_n;
+        unit_leaf_q[u]   <= unit_branch_q[u];
+      end
     end
   end
 
   // Chains
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chain_branch_q <= '0;
-      chain_leaf_q   <= '0;
-    end else begin
-      chain_branch_q <= {Chains{release_n}};
-      for (int unsigned c = 0; c < Chains; c++) begin
-        chain_leaf_q[c] <= {ChainLeaves{chain_branch_q[c]}};
+  for (genvar c = 0; c < Chains; c++) begin : g_chain
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chain_branch_q[c] <= 1'b0;
+      end else begin
+        chain_branch_q[c] <= release_n;
+      end
+    end
+
+    for (genvar l = 0; l < ChainLeaves; l++) begin : g_leaf
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          chain_leaf_q[c][l] <= 1'b0;
+        end else begin
+          chain_leaf_q[c][l] <= chain_branch_q[c];
+        end
       end
     end
   end
