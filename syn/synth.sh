@@ -155,7 +155,7 @@ foreach pin [get_fanout -from [get_ports rst_n] -flat -pin_levels 1 -trace_arcs 
     incr reset_pins
   }
 }
-puts "reset net rst_n reset_pins $reset_pins other_pins 0"
+puts "reset net rst_n rst_n reset_pins $reset_pins other_pins 0 units top"
 set reset_flops [get_cells -quiet {u_rst_sync.* u_rst_tree.*}]
 if {[llength $reset_flops] == 0} {
   puts "Error: no reset flop found"
@@ -167,6 +167,8 @@ foreach flop $reset_flops {
     set frontier [lrange $frontier 1 end]
     set reset_pins 0
     set other_pins 0
+    set buffers 0
+    set units {}
     foreach pin [get_fanout -from $driver -flat -pin_levels 1 -trace_arcs all] {
       if {[get_full_name $pin] == [get_full_name $driver]} {
         continue
@@ -174,14 +176,23 @@ foreach flop $reset_flops {
       set cell [get_cells -of_objects $pin]
       if {[regexp {^(INV|BUF)} [get_property $cell ref_name]]} {
         lappend frontier [get_pins -of_objects $cell -filter "direction == output"]
-      } elseif {[get_property $pin lib_pin_name] in {RESETN SETN}} {
+        incr buffers
+        continue
+      }
+      if {[get_property $pin lib_pin_name] in {RESETN SETN}} {
         incr reset_pins
       } else {
         incr other_pins
       }
+      set path [split [get_full_name $pin] /]
+      set unit [expr {[llength $path] > 2 ? [lindex $path 0] : "top"}]
+      if {[lsearch -exact $units $unit] < 0} {
+        lappend units $unit
+      }
     }
-    if {$reset_pins + $other_pins > 0} {
-      puts "reset net [get_full_name $driver] reset_pins $reset_pins other_pins $other_pins"
+    if {$buffers == 0 || $reset_pins + $other_pins > 0} {
+      set units [expr {[llength $units] > 0 ? [join $units ,] : "none"}]
+      puts "reset net [get_full_name $flop] [get_full_name $driver] reset_pins $reset_pins other_pins $other_pins units $units"
     }
   }
 }

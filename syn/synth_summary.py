@@ -62,10 +62,11 @@ def read_timing(build):
         if match := re.match(r"^== (reset nets|data paths)$", line):
             section = match.group(1)
         elif section == "reset nets" and line.startswith("reset net"):
-            match = re.match(r"^reset net (\S+) reset_pins (\d+) other_pins (\d+)$", line)
+            match = re.match(r"^reset net (\S+) (\S+) reset_pins (\d+) other_pins (\d+) units (\S+)$", line)
             if not match:
                 raise SystemExit(f"unparsed reset net line in {log}: {line}")
-            resets.append((match.group(1), int(match.group(2)), int(match.group(3))))
+            flop, driver, reset_pins, other_pins, units = match.groups()
+            resets.append((flop, driver, int(reset_pins), int(other_pins), units))
         elif match := re.match(r"^Startpoint: (\S+)", line):
             start = match.group(1)
         elif match := re.match(r"^Endpoint: (\S+)", line):
@@ -114,9 +115,12 @@ def main():
 
     print("reset nets, not timed before layout (recovery and removal are checked after "
           "the reset buffers are placed)")
-    print(f"  {'driver':<48} {'reset pins':>10} {'other pins':>10}")
-    for driver, reset_pins, other_pins in resets:
-        print(f"  {driver:<48} {reset_pins:>10,} {other_pins:>10,}")
+    print(f"  {'flop':<34} {'driver':<10} {'reset pins':>10} {'data pins':>9}  units")
+    for flop, driver, reset_pins, other_pins, units in resets:
+        print(f"  {flop:<34} {driver:<10} {reset_pins:>10,} {other_pins:>9,}  {units}")
+    mixed = [reset for reset in resets if reset[2] > 0 and reset[3] > 0]
+    for flop, driver, reset_pins, other_pins, units in mixed:
+        print(f"reset used as data: {flop} drives {other_pins} data pins beside {reset_pins} reset pins")
 
     worst = min(paths)
     print(f"data paths timed: {len(paths)} endpoints reported, "
