@@ -91,8 +91,8 @@ Reset
 -----
 
 ``rst_n`` resets the whole block, because there is one clock domain. It acts at once when it
-falls: every flop of the reset tree is cleared by ``rst_n`` itself, so the reset reaches every
-unit in the same instant, with no clock running. The release is synchronous. It passes the
+falls. Every flop of the reset tree is cleared by ``rst_n`` itself, so the reset reaches every
+unit in the same instant, even with no clock running. The release is synchronous. It passes the
 two flops of the synchronizer and then a registered reset tree of two stages, with one
 branch per shared unit and one per chain, and one leaf per unit. Every leaf is the same
 number of clocks from the synchronizer, so every unit leaves reset on the same clock.

@@ -19,29 +19,25 @@ Features not built
    * - Coverage, formal and layout targets (``make coverage``, ``make formal``, ``make pnr``)
      - Not written yet. Every unit now runs at the top level, so they are the next work. The
        mutant table has its 30 rows, and all of them run in CI.
-   * - Four-chain synthesis
-     - ``make synth`` starts it, but it was stopped after 40 minutes, still in Yosys's generic
-       synthesis before technology mapping. Its cell count and area are not known, and only
-       the one-chain build is timed.
+   * - Whole-build synthesis and timing
+     - ``make synth`` now synthesizes each distinct module once and links them, but no run
+       has finished yet. On a shared machine it was stopped before the DUC, CFR, DPD, time
+       alignment and the adaptation engine were synthesized, so neither build has been timed
+       whole, and the README gives figures for the other modules only.
 
 Timing
 ------
 
-Setup timing before layout has been run per unit (``make timing``) and on the whole one-chain
-build (``make synth``). Every data path meets 2.713 ns in both, but the figures have no wire
-load and an ideal clock, ports carry no input or output delay, and neither hold timing nor
-the fast corner was checked. The layout flow (``make pnr``) is not written yet.
+Setup timing before layout has been run per unit (``make timing``), where every data path
+meets 2.713 ns. The figures have no wire load and an ideal clock, and neither hold timing nor
+the fast corner was checked. The whole-build timing of ``make synth`` is not done yet (see
+above), so the paths between units have not been timed since the adaptation units were
+wired in. The layout flow (``make pnr``) is not written yet.
 
-``make synth`` fails on the paths from the reset synchronizer (``u_rst_sync``), with up to
-22.2 ns of negative slack. Before placement its output drives every asynchronous reset pin
-and the logic that uses the reset as data on one unbuffered net, which alone takes 19.4 ns.
-The worst of these paths also runs through a DPD gate with 4.7 ns of load delay into the DMA
-import (end point ``u_dma/u_import.entry_q[3]``). Whether they close once the reset tree is
-buffered is only known after layout.
-
-``make synth`` was run before time alignment, the adaptation engine and the coefficient
-manager were wired into the top level, so its figures leave them out. Those three units were
-timed on their own by ``make timing``.
+The reset now reaches each unit from its own leaf of a registered tree, and no leaf drives
+data logic. ``make synth`` lists every reset net with the number of reset pins it drives and
+does not time them, because their recovery and removal checks only mean something once the
+reset buffers are placed. Whether they close is known only after layout.
 
 Continuous integration time
 ---------------------------
@@ -81,6 +77,15 @@ These were found while building and testing the units. None of them makes a test
    * - capture length change
      - A new length waits until every slot is free and no allocation is requested in that
        cycle, so software must stop starting captures for it to take effect.
+   * - ready after reset
+     - The pulse write port of each CFR stage and the job port of time alignment take their
+       first transfer in the second cycle out of reset, one clock after the other ports,
+       because their ready is registered. No source can offer them anything earlier.
+   * - reset copies of the DUC and DPD
+     - Their port logic takes a copy of the release (``out_of_reset``) from its own tree
+       leaf. A testbench that drives these units on their own must drive it together with
+       ``rst_n``, and only the assertions on the ports (``a_tready_on_strobe``,
+       ``a_no_write_in_reset``) check that the two agree.
    * - predistorter after reset
      - The actuator pipeline is not reset, so its output is not defined in the first 48
        clocks after reset. The reset configuration is bypass, which counts no saturation,
