@@ -86,7 +86,7 @@ the macro views used by `make elab`.
 | `make test` | every cocotb and model test under `dv/` through pytest |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
 | `make timing` | per-unit synthesis and setup timing before layout (not part of CI) |
-| `make synth` | whole-design synthesis with the RAM macros, and setup timing of the one-chain build (not part of CI) |
+| `make synth` | synthesis of every distinct module of both builds with the RAM macros, and setup timing of each linked build (not part of CI) |
 | `.ci/run` | installs the Python packages into a virtual environment and runs lint, elab, test and the mutants, ending with a count line |
 
 The test command of CI is `bash .ci/run`.
@@ -121,33 +121,43 @@ adaptation engine with 942.7 ps (a mantissa multiply in the NMSE task) and the c
 manager with 1,457.2 ps. These figures are before layout, with no wire load and an ideal
 clock, and paths between units are not timed.
 
-`make synth` reads the one-chain build whole into Yosys with slang, keeps one level of
-hierarchy per unit, puts every array over 4,096 bits into a fakeram macro, maps to the ASAP7
-RVT cells at the slow corner, and times the netlist with OpenSTA against 2.713 ns. Every path
-between registers and macros is timed, paths between units included, on data pins only and
-with no input or output delays. Time alignment, the adaptation engine and the coefficient
-manager are not in the build. The four-chain build is started too, but it was stopped after
-40 minutes before technology mapping, so it has no figures yet.
+`make synth` elaborates each build whole with slang and then synthesizes every distinct
+module once: the DUC, CFR, DPD and output stage of one chain, the chain itself, the seven
+shared units and the top level, each flattened inside and kept apart from the others. Every
+array over 4,096 bits goes into a fakeram macro, and the cells are the ASAP7 RVT cells at the
+slow corner. A module's netlist is kept under a key made of its elaborated RTLIL and its
+sources, so the one-chain build reuses what it shares with the four-chain build, and a run
+after an RTL change synthesizes only the modules it touched. The linked netlist of each build
+is timed whole with OpenSTA against 2.713 ns, paths between units included, on data pins only
+and with no input or output delays. The reset nets are listed apart with the reset pins they
+drive and are not timed, because their recovery and removal checks wait for layout.
 
-| unit | cells | macros | area (µm²) |
-|---|---:|---:|---:|
-| CFG | 24,984 | 0 | 3,811.9 |
-| DUC | 177,396 | 0 | 21,155.3 |
-| CFR | 362,684 | 9 | 58,972.0 |
-| DPD | 389,036 | 0 | 50,769.3 |
-| OUT | 23,377 | 0 | 2,850.1 |
-| OBS | 30,911 | 0 | 4,056.0 |
-| CAP | 23,311 | 8 | 25,412.0 |
-| DMA | 11,396 | 0 | 1,624.6 |
-| top level | 8 | 0 | 1.0 |
-| total | 1,043,103 | 17 | 168,652.3 |
+No `make synth` run has finished a build yet. On a shared machine the run was stopped after
+the modules below, so neither build has been timed whole, and the DUC, CFR, DPD, time
+alignment, the adaptation engine and the four-chain coefficient manager have no figures from
+it (see `doc/known_issues.rst`).
+The synthesis times were taken on that loaded machine and only show the order of magnitude.
 
-Every data path meets 2.713 ns, the worst with 913.7 ps of slack (a pulse-tap multiply in a
-CFR generator). The paths that start at the reset synchronizer fail by up to 22.2 ns,
-because before placement one unbuffered net carries the reset to every flop that has one and
-to the logic that uses it as data, so `make synth` ends with an error (see
-`doc/known_issues.rst`). Before the capture tail rule was added, the same run gave the same
-worst data-path slack and a total within 130 cells and 13 µm² of these figures.
+| module | build | cells | macros | area (µm²) | synthesis (s) |
+|---|---|---:|---:|---:|---:|
+| top level | one chain | 189 | 0 | 24.7 | 8 |
+| top level | four chains | 237 | 0 | 33.1 | 8 |
+| chain (wrapper only) | both | 0 | 0 | 0.0 | 7 |
+| OUT (per chain) | both | 23,544 | 0 | 2,853.5 | 140 |
+| CFG | one chain | 27,134 | 0 | 4,097.5 | 165 |
+| CFG | four chains | 35,237 | 0 | 5,134.6 | 540 |
+| OBS | one chain | 30,709 | 0 | 4,067.9 | 344 |
+| OBS | four chains | 31,158 | 0 | 4,082.8 | 697 |
+| CAP | both | 23,208 | 8 | 25,411.9 | 108 |
+| DMA | one chain | 11,778 | 0 | 1,682.4 | 111 |
+| DMA | four chains | 11,706 | 0 | 1,679.6 | 98 |
+| COEF | one chain | 31,529 | 4 | 5,401.8 | 1,074 |
+
+The last whole run of the earlier `make synth`, on the one-chain build before time
+alignment, the engine and the coefficient manager were wired in, gave 1,043,103 cells, 17
+macros and 168,652.3 µm². The DUC, CFR and DPD had 177,396, 362,684 and 389,036 cells, and
+every data path met 2.713 ns with 913.7 ps of slack at worst (a pulse-tap multiply in a CFR
+generator).
 
 The adaptation jobs of `predistortion_target` adapt branches 0, 1 and 2 with orders 4, 2 and
 2 (8 coefficients), mu = 1, lambda = 2^-20 and a lag range of 512, on 2,048-sample captures.
