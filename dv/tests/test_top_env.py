@@ -76,7 +76,8 @@ def test_commit_timing_example():
     assert dfe.expected_stamp(4) == 2
     dfe.last_stamp = 2
     assert dfe.expected_stamp(10) == 235
-    assert CYCLE0 == 2
+    # Two synchronizer flops and two reset tree stages after the edge that samples rst_n high
+    assert CYCLE0 == 4
 
 
 def test_register_header_parses():
