@@ -242,6 +242,7 @@ module mtp_fv_lut_banks
     mtp_dpd u_dpd (
         .clk          (clk),
         .rst_n        (rst_n),
+        .out_of_reset (rst_n),
         .composite    (composite),
         .chain_cfg    (chain_cfg),
         .pair         (),
