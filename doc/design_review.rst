@@ -91,7 +91,8 @@ First review
        share one single-port macro.
      - medium
      - 24 macros of 64 x 256 with 32 rows used.
-     - planned: synthesis maps the pulse store to those macros
+     - the synthesis stage of ``make pnr`` for the ``cfr_parts`` layout maps one stage's
+       pulse store to two ``fakeram7_64x256`` macros
 
 Second review
 -------------
@@ -210,3 +211,68 @@ Each was shown by a failing case before the fix.
      - The last good bank number is written into the committed, pending and shadow fields.
      - top-level ``adaptation_off_during_bank_write`` (committed and shadow fields) and
        ``writeback_reaches_pending_commit`` (pending field)
+
+Reset tree review
+-----------------
+
+The registered reset tree changed the reset architecture, so it was reviewed the same way,
+by a reviewer who had only the requirements, the specification and the tree's RTL. No
+functional fault of the tree was found. These are the faults that were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RT-1
+     - The first cycle out of reset moved from tb_cycle 2 to tb_cycle 4, and the commit
+       timing example of the harness still expected 2, so ``make test`` failed.
+     - medium
+     - The example follows the harness's cycle of the first clock out of reset.
+     - ``test_top_env``, ``test_commit_timing_example``
+   * - RT-2
+     - A source that releases ``rst_n`` on a clock edge sees four clocks in reset, where the
+       specification said three.
+     - low
+     - Interface (section Reset) counts the edges from E0 and gives four clocks for that
+       source.
+     - the harness's ``CYCLE0`` of 4 and ``rst_tree_release``
+   * - RT-3
+     - A runt pulse on ``rst_n`` can clear some of the tree flops beside their units and not
+       others, so the observation path goes idle while the capture memory keeps its slot.
+     - low
+     - Interface (section Reset) requires at least one clock period low and leaves a shorter
+       pulse undefined.
+     - no test drives a one-clock pulse at the top level (see the known issues)
+   * - RT-4
+     - Recovery and removal of the reset pins are checked nowhere, while the specification
+       said they were timed after layout.
+     - low
+     - The specification says they can only be timed in a layout that holds the tree with
+       its units, and the known issues list them as untimed.
+     - none yet; ``make synth`` lists every reset net with its fanout
+   * - RT-5
+     - Documents described the old single reset net, and one said no leaf drives data logic,
+       while the carrier and LUT write ports take their ready from a leaf.
+     - low
+     - The documents describe the tree and the two release copies.
+     - documents only
+   * - RT-6
+     - The pulse write port and the alignment job port open one clock later than the other
+       ports, which only Interface stated, and no test offers them a transfer in the first
+       cycle out of reset.
+     - low
+     - Time alignment (section Reset) and CFR (section Pulse store) state it.
+     - no test yet (see the known issues)
+   * - RT-7
+     - A PA fault pin held high from the release sets the latch one clock later than a
+       literal reading of the latch rule gives, because the pin synchronizer leaves reset with
+       its chain.
+     - low
+     - Transmit path (section Fault latch) states that the pin cause is zero in clocks 0
+       and 1.
+     - documents only

@@ -91,7 +91,8 @@ Reset
 -----
 
 ``rst_n`` resets the whole block, because there is one clock domain. It acts at once when it
-falls. Every flop of the reset tree is cleared by ``rst_n`` itself, so the reset reaches every
+falls, and it must stay low for at least one clock period. A shorter pulse may clear some
+tree flops and not others, so its outcome is not defined. Every flop of the reset tree is cleared by ``rst_n`` itself, so the reset reaches every
 unit in the same instant, even with no clock running. The release is synchronous. It passes the
 two flops of the synchronizer and then a registered reset tree of two stages, with one
 branch per shared unit and one per chain, and one leaf per unit. Every leaf is the same
@@ -112,9 +113,9 @@ number of clocks from the synchronizer, so every unit leaves reset on the same c
    * - E3
      - every leaf rises, and the cycle that begins here is the first cycle out of reset
 
-The first cycle out of reset is strobe 0 of the carrier strobe. A source that starts at the
-release of ``rst_n`` must therefore expect three clocks in which the block is still in
-reset.
+The first cycle out of reset is strobe 0 of the carrier strobe. It starts at the third rising
+edge after E0, so a source that releases ``rst_n`` on a ``clk`` edge and starts in that cycle
+sees four clocks in which the block is still in reset.
 
 While the block is in reset, no port accepts or starts a transfer. Every ``car_tready`` is
 low, ``pready`` is low so an APB transfer waits, ``dac_valid`` and ``pa_en`` are low, the AXI
@@ -132,8 +133,8 @@ so the leaves that drive the reset pins drive nothing else. The pulse write port
 stage and the job port of time alignment take their first transfer one clock later, in the
 second cycle out of reset, because their ready is registered. No transfer can reach either
 port earlier, because their sources are idle until software starts an import or a job.
-The asynchronous reset pins are timed for recovery and removal only after layout, when the
-reset tree has its buffers.
+Recovery and removal on the asynchronous reset pins can only be timed in a layout that holds
+the reset tree with the units it drives, once the tree has its buffers.
 
 Carrier ports
 -------------

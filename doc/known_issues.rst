@@ -13,17 +13,12 @@ Features not built
 
    * - item
      - state
-   * - SymbiYosys proofs of bank atomicity and of the arbiter at top level
-     - Not run in CI yet. The capture memory's own test runs one bounded-free (PDR) proof of
-       the arbiter's levels and deadline.
-   * - Coverage and formal targets (``make coverage``, ``make formal``)
-     - Not written yet. Every unit now runs at the top level, so they are the next work. The
-       mutant table has its 30 rows, and all of them run in CI.
    * - Unit layouts (``make pnr``)
      - Two layouts have finished, the CFR pulse generator and the AXI manager, and both pass.
-       One DUC filter rail was still being laid out, and the CFR peak engine, clipper and
-       pulse store were synthesized only. The other units are in no layout yet. The README,
-       section Place and route, lists them with the reasons.
+       One DUC filter rail was stopped in global routing, before it finished, to free the
+       machine for CI. The CFR peak engine, clipper and pulse store were synthesized only. The
+       other units are in no layout yet. The README, section Place and route, lists them
+       with the reasons.
    * - Gate-level checks on the one-chain netlist (``make gl-reset``, ``make gl-sim``)
      - Not run, because no run of ``make synth`` has finished the one-chain netlist. Both
        checks have run and passed on the synthesized AXI manager only.
@@ -49,10 +44,11 @@ delay taken from the clock pin of one register of the unit. The budget assumes t
 neighbouring registers see the same insertion delay as that register, which only a layout of
 the whole chain can confirm.
 
-The reset now reaches each unit from its own leaf of a registered tree, and no leaf drives
-data logic. ``make synth`` lists every reset net with the number of reset pins it drives and
-does not time them, because their recovery and removal checks only mean something once the
-reset buffers are placed. Whether they close is known only after layout.
+The reset now reaches each unit from its own leaf of a registered tree. The leaves that drive
+reset pins drive nothing else, and two separate leaves per chain give the carrier and LUT
+write ports their release copy. ``make synth`` lists every reset net with the number of reset
+pins it drives and does not time them. Recovery and removal on the reset pins are timed
+nowhere yet, because that needs a layout that holds the tree with the units it drives.
 
 Continuous integration time
 ---------------------------
@@ -136,8 +132,9 @@ These were found while building and testing the units. None of them makes a test
      - Its NumPy reference of the judge, the damping and the LUT conversion was written
        together with the RTL. The top-level tests use the independent model
        (``dv/model/mtp_model/coef.py``), which agrees with it on 200 random layouts, and
-       compare each job's end and baseline with it. A one-ulp error in the 10^0.2 constant of
-       the judge is not caught by any test.
+       compare each job's end and baseline with it. The judge's 1 dB and 2 dB constants are
+       checked by a separate unit case written from the specification
+       (``test_coef_judge_constants``), which a one-ulp change of either constant fails.
    * - alignment stages
      - A few control stages are wider than one 32-bit add: the ``lg()`` priority encoder and
        shift (65 bits, no carry chain), the delay-step test (a 12-bit subtract and two
@@ -161,18 +158,71 @@ These were found while building and testing the units. None of them makes a test
        lambda = 1 and checks the normalized Gram bit-exact at the solver's load port, which
        is an internal signal.
    * - closed-loop tests
-     - Each test runs one fixed sequence of jobs. A tone is rejected by the alignment
-       (low confidence or a delay step) before the Gram at top level, and silence fails
-       screening as a flatline, so the pivot test is exercised in the adapt unit test only.
-       The loss check of the four-chain test rests on exports that match, jobs that pass
-       their capture and the design's assertions, not on a comparison of each capture with
-       a model. The layout-change test does not check that no capture straddles the commit
-       marker, the delay step lands within about 128 clocks of sample 1,200, and no test
-       shows a fully dropped capture rejected.
-   * - write-back into the pending struct
-     - When adaptation is switched off, the last good bank number goes into the committed,
-       pending and shadow fields. The pending case has no test.
+     - Each test runs one fixed sequence of jobs, and the delay step lands within about 128
+       clocks of sample 1,200. The pivot case at top level (``constant_envelope_pivot_freezes``)
+       runs with a confidence threshold of 768, because its constant-envelope reference peaks
+       less sharply than an NR carrier (about 1,050 to 1,150 in the model). Its three PIVOT
+       rejects rely on the first constant-envelope trial being accepted, and it was shown to
+       fail only by reasoning over its checks, not by a run on a broken copy. The
+       commit-marker case relies on the reference tap latency of 648 clocks.
+   * - four-chain and 24-coefficient model tests
+     - The capture comparison finds each capture's window by search, because the allocation
+       cycle is internal, so a capture shifted equally in both regions would pass. The
+       four-chain test does not check ``ALIGN_GAIN``, which holds the last job of any chain.
+       The 24-coefficient job runs at lambda = 2^-4, because at 2^-20 the specification's
+       step bound is larger than the step, and the LUT that its update puts on air is not
+       checked.
    * - LUT write merge
-     - The merge of the manager's and the import's LUT writes at the top level has no unit
-       test. It is exercised by the closed-loop tests only. Verilator reported a false
-       combinational loop through it once, and its ready logic was split since.
+     - Its unit test (``dv/units/lut_merge``) and the ``lut_banks`` proof cover the manager
+       and an import writing at once under backpressure. The unit test's reading of the
+       turn rule (the turn flips in every clock in which both sources wait) is not
+       independent of the RTL, because part of the merge logic was read while the test was
+       written. Which source wins the first contested clock after reset is not specified,
+       and the test accepts either.
+   * - proofs of the capture memory
+     - The RAM read data is free, so read data and read latency are not proven. Reset is
+       only in the first cycle. The progress proof takes the budget test from the arbiter's
+       own ``blocked``, so the budget count per window is not proven formally. The tracked
+       word covers 8 data bits of a narrowed request type. Both deliberate test bugs are
+       caught by a lemma, and the headline assertions were shown to fail only in runs by
+       hand. That a pushed word is written within 3 x 115 + 1 cycles follows by argument.
+   * - proofs of the LUT banks and jobs
+     - ``a_write_inactive`` and ``a_abort_no_write`` run in simulation only, because PDR did
+       not close them. That every accepted job ends is proven only after an abort, and two
+       proof properties carry design invariants in the same assertion. The abort bound of the
+       design is max(A, E + 3, 19) clocks for alignment and engine abort times A and E, so
+       the specification's 1,200-clock limit holds only while time alignment waits at most
+       100 clocks for its last read grant, which the specification does not bound. By
+       reasoning, judge results of an aborted job can stay up to 8 clocks in the shared
+       multiply-add chain, and a next job that reached its judge step that fast would take
+       them. Real alignment timing makes this unreachable, and no test shows it.
+   * - proofs of the pulse banks and slots
+     - The pulse bank proof assumes that a generator's row queue never runs dry, which the
+       specification argues from the bank-switch spacing but no proof shows. Two properties
+       (``import_not_pending`` and the word-level slot checks) have no concurrent form in
+       simulation. By reasoning, a commit that selects a bank under import for a chain with
+       CFR off is accepted, and after its marker the stage keeps that bank busy, so the
+       import waits until a later commit selects the other bank. No test shows this stall.
+   * - formal wrappers
+     - The wrappers are not linted. After the reset tree added a port to the predistorter,
+       the LUT bank proof passed vacuously with the port unconnected, until its deliberate
+       test bug was not caught. The port is now driven, and the test bug is caught again.
+   * - coverage
+     - Verilator 5.052 never counts a function's if-arm or case item whose statement is a
+       ``return``, so seven such places are excluded. Only the CFR stage clamp has a test
+       that shows it runs. Several cover points approximate the test plan's wording: a bank
+       swap while an import writes the other bank fires when a write to the bank just left
+       arrives within the pipeline depth of the swap, the LUT point also counts the manager's
+       writes, abort causes are read in the clock the abort is first seen, a miss into the
+       clipper is a miss while the clipper is on, and interrupts are one point per source
+       type. Points from unit builds with other parameters count in the totals.
+   * - reset tree
+     - No top-level test drives a reset pulse shorter than the tree depth or reasserts reset
+       between E1 and E3, and no test offers the pulse write port or the alignment job port a
+       transfer in the first cycle out of reset. Yosys merges identical tree flops unless
+       they are marked ``keep``, and another synthesis tool needs its own dont-touch. No
+       deliberate bug was run against the tree's own test.
+   * - gate-level checks
+     - ``make gl-sim`` on the AXI manager was not run against a planted bug. The Icarus
+       cell models print a warning on an edge-sensitive path of the SEQ cells, whose timing
+       the reset check ignores.

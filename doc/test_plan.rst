@@ -37,9 +37,9 @@ Unit tests
      - captures against the real capture memory, DC removal, marks and counts, flatline,
        ratio window, marker discard and retry, no free slot, reset in a capture
    * - ``dv/units/cap``, ``dv/units/cap_arb``
-     - memory through every port, slots and DR-7, a PDR proof of the writer levels and
-       deadline, and the arbiter's own testbench against an independent cycle model, with
-       the export share in every window
+     - memory through every port, slots and DR-7, and the arbiter's own testbench against an
+       independent cycle model, with the export share in every window (the proofs of
+       ``make formal`` are listed in the verification notes, section Formal proofs)
    * - ``dv/units/dma``
      - every export region and length, outstanding bursts, refusals, write and read errors,
        LUT and coefficient import, reset in a transfer
@@ -62,7 +62,13 @@ Unit tests
      - judge cases and their one-ulp edges, damping and LUT entries bit-exact with a NumPy
        reference, bank swap and rollback, three rejects to freeze and unfreeze, aborts in
        every step, a commit change at acceptance, import and readback, reset in a job, random
-       jobs
+       jobs; ``test_coef_judge_constants``: the 1 dB and 2 dB boundaries against a judge
+       written from the specification, failed by a one-ulp change of either constant
+   * - ``dv/units/lut_merge``
+     - the top-level LUT write merge against a model from the specification: the manager and
+       an import writing at once under per-chain backpressure, every write taken once and in
+       order, resets in mid-table with a write from both sources in the first cycle after,
+       three seeds from random initial state
 
 Top-level tests
 ---------------
@@ -103,6 +109,17 @@ Top-level tests
    * - ``dv/tests/test_top_adapt_four.py``
      - four chains adapting while exports of a held slot run back to back, with every export
        intact and the jobs in round robin
+   * - ``dv/tests/test_top_adapt_corners.py``
+     - one chain: a constant-envelope capture that passes screening and alignment ends with
+       cause PIVOT, and three freeze the chain with the last good bank on air (DR-6); a fully
+       dropped capture rejected and counted with no update; a job after a layout commit whose
+       capture does not straddle the marker (DR-4); the last good bank written back into a
+       pending commit when adaptation is switched off (R3-5)
+   * - ``dv/tests/test_top_adapt_model.py``
+     - four chains: every adaptation capture compared word for word with the streams the
+       harness played, with drop and saturation marks, and each job's alignment sums, NMSE
+       and aligned stream equal to the model; a 24-coefficient job with all four cross terms
+       whose ends, baseline and read-back coefficient store agree with the model
    * - ``dv/model/test_coef_model.py``, ``dv/model/test_pa_model.py``
      - the coefficient manager model (single-precision rounding, conversion, judging, freeze)
        and the PA model (blocks, compression, ACLR, three cycles of the specified adaptation
@@ -441,12 +458,7 @@ Planned
        captures (R2-2, DR-5)
    * - adaptation
      - a capture in flight across the marker of a transmit commit with adaptation on, at top
-       level (the discard itself is covered by ``commit_marker_discards_capture``)
-   * - adaptation
-     - single tone reaching the pivot test at top level; the alignment rejects a tone
-       before the Gram, so no top-level case sees ``CausePivot``
+       level (the discard itself is covered by ``commit_marker_discards_capture``, and
+       ``layout_commit_marker_not_straddled`` covers a job requested after the marker)
    * - capture
      - capture length change while the engine owns a slot (DR-7)
-   * - formal
-     - SymbiYosys proofs of bank atomicity and of the arbiter's no-loss and deadline
-       properties at top level

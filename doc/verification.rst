@@ -53,9 +53,9 @@ Where the specification leaves a choice, we took the readings below.
 * The output stage of a disabled chain still counts ``out_sat`` on the value it computes, while
   its data are forced to zero. The DUC inputs of a disabled chain are zero, so this can only
   happen on filter tails right after the chain is switched off.
-* Interface (section Reset) says a waiting APB transfer completes in the first clock out of
-  reset, and Configuration unit (section APB access) says ``pready`` is low in that clock
-  (cycle 0) and the transfer completes in cycle 1. The tests follow the configuration unit.
+* A waiting APB transfer completes in the second cycle out of reset (cycle 1), because
+  ``pready`` is low in cycle 0. Interface (section Reset) and Configuration unit (section APB
+  access) agree on this, and the tests check it.
 * Every carrier is disabled after reset, so no carrier transfer can happen in the first clock out
   of reset. The reset test holds ``tvalid`` high from that clock and checks that ``tready`` stays
   low until the first commit.

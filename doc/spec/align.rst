@@ -201,4 +201,5 @@ Reset
 -----
 
 Reset ends any job without a result, clears the reader state and drops every read in flight.
-``job_ready`` is low during reset.
+``job_ready`` is low during reset and in the first cycle out of reset, because it is
+registered, so the first job can be taken in the second cycle out of reset.

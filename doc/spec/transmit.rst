@@ -276,6 +276,8 @@ Fault latch
 
     * pin: the level of the chain's ``pa_fault`` pin (active high) at the rising edge that
       starts clock t - 1, after the two flops of the synchronizer, which hold zero in reset.
+      The synchronizer leaves reset with the rest of the chain, so it first samples the pin
+      at the edge that ends clock 0, and the pin cause is zero in clocks 0 and 1.
     * peak: a peak event of the pair at the DAC port in clock t + 1.
     * average: an average event of the block that ends in clock t - 3.
 
