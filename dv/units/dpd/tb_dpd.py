@@ -11,6 +11,7 @@ import ref_dpd
 LAT_HB = 16
 LAT_TOTAL = 48
 FIRST_CHECKED = 12
+DRAIN_STALL_LIMIT = 1024
 RESET_CFG = dict(bypass=1, lut_bank=0, branch_en=0, cross_d=[0] * 4, cross_e=[0] * 4)
 IDENTITY = (16384, 0)
 
@@ -130,9 +131,16 @@ class Harness:
             self.cycle += 1
 
     async def drain(self, source):
-        """Run until every queued write is accepted."""
+        """Run until every queued write is accepted, failing if none is taken for too long."""
+        stalled = 0
         while self.write_queue:
+            taken = len(self.writes_accepted)
             await self.run(16, source)
+            stalled = 0 if len(self.writes_accepted) > taken else stalled + 16
+            # A bank is busy for at most the pairs in flight, so a longer stall is a hang
+            assert stalled < DRAIN_STALL_LIMIT, (
+                f"no LUT write taken for {stalled} cycles, {len(self.write_queue)} still queued"
+            )
 
     def cfg_of_pairs(self):
         cfgs = []
