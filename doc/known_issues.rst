@@ -53,13 +53,20 @@ nowhere yet, because that needs a layout that holds the tree with the units it d
 Continuous integration time
 ---------------------------
 
-``.ci/run`` aims at ten minutes. On a clean clone with an empty HOME, on a machine with 8
-cores, it took 1,163 seconds (about 19 minutes) and ended with 308 passed and 0 failed. One
-unit synthesis ran on the same machine at the time. The tests alone took 19 minutes with the
-mutants beside them, and the longest single tests are the four-chain adaptation test (about
-12 minutes with its build), the CFR target test and two full-load capture tests (about 10
-minutes each). The aim is missed. Limited to 2 cores, an earlier run without the adaptation
-tests took 39 minutes.
+``.ci/run`` now holds coverage and the proofs and aims at half an hour. On a clean clone with
+an empty HOME, on a machine with 8 cores, it took 2,441 seconds (about 41 minutes) and ended
+with 321 passed and 1 failed. The instrumented test run alone took 2,395 seconds. The
+longest tests are the four-chain model comparison, the four-chain adaptation test and the
+closed-loop robustness test, which share their builds. The aim is missed, and no test or
+mutant was dropped to meet it. The proofs took about 3 minutes beside the tests.
+
+The one failure was mutant M14 (the predistorter's bank pipeline left in reset), whose DPD
+unit test ran into the wall-clock limit of the mutant runner, which counts as no kill. With
+the mutant, the writes queued by the case ``bank_swap`` were never taken, and the test waited
+until the simulated-time limit of the case. The test now fails a drain in which no write is taken for 1,024 cycles.
+After that change the DPD unit tests pass, and M14 rerun on its own by
+``scripts/mutants.py run M14`` is killed by that check (64 writes still queued). The whole of
+``.ci/run`` was not rerun.
 
 Tests that fail
 ---------------

@@ -162,8 +162,91 @@ Figures
 ~~~~~~~
 
 ``make coverage`` prints the line and branch figures of each unit and the total, then the count
-of every cover point. No complete run of it has been recorded yet, so this plan holds no figures,
-and the targets (90% of lines and 90% of branches) are not shown to be met.
+of every cover point. The figures below come from the instrumented test run of ``.ci/run`` on a
+clean clone (135 coverage files merged). Every one of the 73 cover points was hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - unit
+     - lines
+     - lines, %
+     - branches
+     - branches, %
+   * - adapt
+     - 1,000 / 1,011
+     - 98.9
+     - 402 / 407
+     - 98.8
+   * - align
+     - 633 / 639
+     - 99.1
+     - 219 / 223
+     - 98.2
+   * - cap
+     - 158 / 158
+     - 100.0
+     - 59 / 59
+     - 100.0
+   * - cfg
+     - 737 / 741
+     - 99.5
+     - 280 / 287
+     - 97.6
+   * - cfr
+     - 313 / 313
+     - 100.0
+     - 115 / 115
+     - 100.0
+   * - coef
+     - 690 / 697
+     - 99.0
+     - 318 / 321
+     - 99.1
+   * - common
+     - 637 / 638
+     - 99.8
+     - 370 / 371
+     - 99.7
+   * - dma
+     - 251 / 251
+     - 100.0
+     - 123 / 124
+     - 99.2
+   * - dpd
+     - 192 / 192
+     - 100.0
+     - 73 / 73
+     - 100.0
+   * - duc
+     - 168 / 168
+     - 100.0
+     - 48 / 48
+     - 100.0
+   * - obs
+     - 288 / 288
+     - 100.0
+     - 102 / 104
+     - 98.1
+   * - out
+     - 179 / 179
+     - 100.0
+     - 53 / 53
+     - 100.0
+   * - top
+     - 49 / 54
+     - 90.7
+     - 14 / 16
+     - 87.5
+   * - total
+     - 5,295 / 5,329
+     - 99.4
+     - 2,176 / 2,201
+     - 98.9
+
+The top level is the lowest unit, with two of its branches missed, and no exclusion was added
+for it.
 
 Exclusions
 ~~~~~~~~~~

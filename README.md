@@ -26,10 +26,11 @@ for that chain, and software can export captures and import tables over AXI4.
 
 This release builds every unit of the block and runs them at the top level: the transmit path
 with crest reduction and PA protection, the register file, capture with export and table
-import, and the adaptation loop with its scheduler. The coverage and formal targets are not
-written yet, and the unit layout flow (`make pnr`) has two finished layouts so far.
-`doc/known_issues.rst` lists what is missing, every weakness found and every figure that is
-not met.
+import, and the adaptation loop with its scheduler. The reset reaches the units through a
+registered tree. CI runs lint, the instrumented tests with the coverage report, elaboration,
+the SymbiYosys proofs and the mutants. Synthesis of the whole design has not finished, and
+the unit layout flow (`make pnr`) has two finished layouts so far. `doc/known_issues.rst`
+lists what is missing, every weakness found and every figure that is not met.
 
 Working now:
 
@@ -85,6 +86,8 @@ the macro views used by `make elab`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | every cocotb and model test under `dv/` through pytest |
+| `make coverage` | the same tests instrumented for line and user coverage, then the coverage report against 90% of lines and branches and the cover points |
+| `make formal` | every SymbiYosys proof under `dv/formal`, and each proof again on a copy with its deliberate test bug, which must fail |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
 | `make timing` | per-unit synthesis and setup timing before layout (not part of CI) |
 | `make synth` | synthesis of every distinct module of both builds with the RAM macros, and setup timing of each linked build (not part of CI) |
@@ -92,7 +95,7 @@ the macro views used by `make elab`.
 | `make pnr-report` | the layout table from the reports of finished runs |
 | `make gl-reset GL_NETLIST=...` | Icarus reset check of a synthesized netlist with the ASAP7 cell models (not part of CI) |
 | `make gl-sim GL_NETLIST=...` | a top-level cocotb test on the flattened netlist in Verilator (not part of CI) |
-| `.ci/run` | installs the Python packages into a virtual environment and runs lint, elab, test and the mutants, ending with a count line |
+| `.ci/run` | installs the Python packages into a virtual environment and runs lint, elab, the instrumented tests with the coverage report, the proofs and the mutants, ending with a count line |
 
 The test command of CI is `bash .ci/run`.
 
@@ -177,6 +180,44 @@ the configuration named.
 | both factorizations and the substitutions, 24 coefficients | 9,434 | under 25,000 | `dv/units/solve` |
 | whole solve task, 24 coefficients, N = 2,048 | 55,345 | | `dv/units/adapt`, `solve_nr_captures` |
 | update (damping, 512 LUT entries, swap) | 1,168 to 5,360 | about 3,000 | `dv/units/coef` |
+
+## Verification
+
+`make formal` proves these properties with SymbiYosys over the RTL as it is, with the other
+side of every interface free within the rules of the specification. Each proof also runs on a
+copy with one deliberate test bug, and the target fails unless that run finds a
+counterexample. The same properties run as assertions in `make test`. The verification notes
+(`doc/verification.rst`, section Formal proofs) give the sizes, the run times and what each
+proof leaves out.
+
+| proof | what is proven | engine | depth |
+|---|---|---|---|
+| `cap_arb` | no capture word dropped or written twice, no writer FIFO overflow, an urgent writer granted within 2 cycles | smtbmc yices | unbounded (k = 8) |
+| `cap_progress` | a reader within its budget granted within 50 cycles, a writer with words within 115 | smtbmc yices | unbounded (k = 10) |
+| `cap_slots` | a slot allocated only when free, freed exactly when every owner released it, no write into an owned slot, a length change included | smtbmc yices | unbounded (k = 6) |
+| `pulse_banks` | no pulse row written into a bank that a generator, the stage or a configuration with CFR on uses, and a pulse keeps its bank | smtbmc yices | unbounded (k = 12) |
+| `lut_banks` | no LUT write into a bank that a pair in flight or the owned select uses, one bank for both lanes and all branches of a pair, the merge of manager and import writes | abc pdr | unbounded |
+| `coef_jobs` | every accepted job ends once with one slot release, and an abort ends it within 19 clocks at the harness's unit bounds | abc pdr | unbounded |
+
+`make coverage` instruments the tests of `make test` for Verilator line and user coverage and
+merges every simulation, unit and top level, over the RTL of the four-chain build. In the CI
+run of this release it reached 99.4% of lines (5,295 of 5,329) and 98.9% of branches (2,176
+of 2,201), against 90% each, with 18 exclusions listed with their reasons in
+`dv/cover/exclusions.tsv`. The lowest unit is the top level, with 90.7% of lines and 87.5% of
+branches. All 73 cover points of the test plan were hit. The test plan (`doc/test_plan.rst`,
+section Coverage) gives each unit's figures and says what Verilator counts as a branch.
+
+The 30 mutants of `dv/mutants.tsv` are deliberate one-line test bugs, each applied to a copy
+of `rtl/` and run against its test. In that CI run 25 were killed, M10 and M17 survived and
+are proved equivalent by eqy (`dv/mutants_equiv`), and M12 and M26 survived and are waived
+with their reasons. M14 was not killed: its DPD unit test ran into the wall-clock limit,
+because the write queue waited until the simulated-time limit of each case. The test now
+fails a drain that takes no write for 1,024 cycles, and M14 was rerun on its own afterwards
+(see `doc/known_issues.rst`).
+
+`.ci/run` on a clean clone with an empty HOME, on 8 cores, took 2,441 s and ended with 321
+passed and 1 failed (M14 above), against an aim of half an hour. The instrumented test run
+alone took 2,395 s.
 
 ## Place and route
 
