@@ -34,6 +34,11 @@ integer to nearest, ties to even, and subtracts its ``scale`` input from the exp
 Float to integer conversion of a LUT entry (``f2i16``, ``mtp_fp_f2i16``, latency 2) rounds to nearest, ties to even, and
 saturates to -32768 .. 32767, with a NaN giving 0.
 
+Add, multiply, reciprocal square root and ``i2f`` share their last stage, ``mtp_fp_round``. It
+rounds the normalized significand, checks the exponent range, packs the result and sits in
+front of each unit's own result register, so it adds no clock to any latency. The reciprocal
+square root is approximate anyway, so we round its ties up rather than to even.
+
 NMSE task
 ---------
 

@@ -7,6 +7,7 @@ common/mtp_rst_tree.sv
 common/mtp_delay.sv
 common/mtp_mag.sv
 common/mtp_recip.sv
+common/mtp_fp_round.sv
 common/mtp_fp_add.sv
 common/mtp_fp_mul.sv
 common/mtp_fp_rsqrt_table.sv

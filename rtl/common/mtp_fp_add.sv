@@ -24,7 +24,6 @@ module mtp_fp_add
   localparam int unsigned WideExpW = 10;
   localparam logic [ExpW-1:0] ExpMax = '1;
   localparam logic [ShiftW-1:0] ShiftMax = ShiftW'(ExtW);
-  localparam logic signed [WideExpW-1:0] ExpOverflow = WideExpW'(255);
   localparam mtp_fp_t QuietNan = 32'h7fc0_0000;
 
   typedef struct packed {
@@ -159,11 +158,9 @@ module mtp_fp_add
 
   // Stage 4: normalize, round, pack
   logic [ExtW-1:0] sum_norm;
-  logic [SigW-1:0] sig_norm;
-  logic round_up;
-  logic [SigW:0] sig_round;
   logic signed [WideExpW-1:0] exp_norm;
-  logic signed [WideExpW-1:0] exp_final;
+  logic special;
+  mtp_fp_t special_value;
   mtp_fp_t result_d;
 
   always_comb begin
@@ -175,26 +172,29 @@ module mtp_fp_add
       exp_norm = $signed({2'b00, head3_q.exp}) -
           $signed({{(WideExpW - ShiftW) {1'b0}}, lead_zeros_q});
     end
-    sig_norm  = sum_norm[ExtW-1:3];
-    round_up  = sum_norm[2] && (sum_norm[1] || sum_norm[0] || sig_norm[0]);
-    sig_round = {1'b0, sig_norm} + (SigW + 1)'(round_up);
-    exp_final = exp_norm + WideExpW'(sig_round[SigW]);
+  end
 
+  always_comb begin
+    special = head3_q.nan || head3_q.infinite || sum_q == '0;
     if (head3_q.nan) begin
-      result_d = QuietNan;
+      special_value = QuietNan;
     end else if (head3_q.infinite) begin
-      result_d = {head3_q.infinite_sign, ExpMax, {FracW{1'b0}}};
-    end else if (sum_q == '0) begin
-      result_d = {head3_q.zero_sign, {(FpW - 1) {1'b0}}};
-    end else if (exp_final >= ExpOverflow) begin
-      result_d = {head3_q.sign, ExpMax, {FracW{1'b0}}};
-    end else if (exp_final <= 0) begin
-      result_d = {head3_q.sign, {(FpW - 1) {1'b0}}};
+      special_value = {head3_q.infinite_sign, ExpMax, {FracW{1'b0}}};
     end else begin
-      // A carry out of the rounding leaves the fraction at zero
-      result_d = {head3_q.sign, exp_final[ExpW-1:0], sig_round[FracW-1:0]};
+      special_value = {head3_q.zero_sign, {(FpW - 1) {1'b0}}};
     end
   end
+
+  mtp_fp_round u_round (
+      .sign         (head3_q.sign),
+      .exp          (exp_norm),
+      .sig          (sum_norm[ExtW-1:3]),
+      .round_bit    (sum_norm[2]),
+      .sticky       (sum_norm[1] || sum_norm[0]),
+      .special      (special),
+      .special_value(special_value),
+      .result       (result_d)
+  );
 
   always_ff @(posedge clk) begin
     result <= result_d;

@@ -15,13 +15,12 @@ module mtp_fp_i2f
 );
 
   localparam int unsigned Latency = 3;
-  localparam int unsigned ExpW = 8;
-  localparam int unsigned FracW = 23;
+  localparam int unsigned WideExpW = 10;
   localparam int unsigned SigW = 24;
   localparam int unsigned HalfW = AccW / 2;
   localparam int unsigned CountW = $clog2(AccW);
   localparam int unsigned ScaleW = 6;
-  localparam logic [ExpW-1:0] ExpTop = ExpW'(127 + AccW - 1);
+  localparam logic signed [WideExpW-1:0] ExpTop = WideExpW'(127 + AccW - 1);
 
   logic [Latency-1:0] valid_q;
 
@@ -75,21 +74,24 @@ module mtp_fp_i2f
   end
 
   // Stage 3: round and pack
-  logic round_up;
-  logic [SigW:0] sig_round;
-  logic [ExpW-1:0] exp_out;
+  logic signed [WideExpW-1:0] exp_norm;
+  mtp_fp_t result_d;
 
-  assign round_up  = norm_q[AccW-SigW-1] && (norm_q[AccW-SigW-2:0] != '0 || norm_q[AccW-SigW]);
-  assign sig_round = {1'b0, norm_q[AccW-1-:SigW]} + (SigW + 1)'(round_up);
-  assign exp_out   = ExpTop - ExpW'(lead_zeros_q) - ExpW'(scale_q[1]) + ExpW'(sig_round[SigW]);
+  assign exp_norm = ExpTop - WideExpW'(lead_zeros_q) - WideExpW'(scale_q[1]);
+
+  mtp_fp_round u_round (
+      .sign         (sign_q[1]),
+      .exp          (exp_norm),
+      .sig          (norm_q[AccW-1-:SigW]),
+      .round_bit    (norm_q[AccW-SigW-1]),
+      .sticky       (norm_q[AccW-SigW-2:0] != '0),
+      .special      (zero_q),
+      .special_value('0),
+      .result       (result_d)
+  );
 
   always_ff @(posedge clk) begin
-    if (zero_q) begin
-      result <= '0;
-    end else begin
-      // A carry out of the rounding leaves the fraction at zero
-      result <= {sign_q[1], exp_out, sig_round[FracW-1:0]};
-    end
+    result <= result_d;
   end
 
   assign out_valid = valid_q[Latency-1];

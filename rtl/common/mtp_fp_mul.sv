@@ -24,7 +24,6 @@ module mtp_fp_mul
   localparam int unsigned WideExpW = 10;
   localparam logic [ExpW-1:0] ExpMax = '1;
   localparam logic signed [WideExpW-1:0] Bias = WideExpW'(127);
-  localparam logic signed [WideExpW-1:0] ExpOverflow = WideExpW'(255);
   localparam mtp_fp_t QuietNan = 32'h7fc0_0000;
 
   typedef struct packed {
@@ -128,9 +127,9 @@ module mtp_fp_mul
   logic [SigW-1:0] sig_norm;
   logic round_bit;
   logic sticky;
-  logic round_up;
-  logic [SigW:0] sig_round;
-  logic signed [WideExpW-1:0] exp_final;
+  logic signed [WideExpW-1:0] exp_norm;
+  logic special;
+  mtp_fp_t special_value;
   mtp_fp_t result_d;
 
   always_comb begin
@@ -143,21 +142,30 @@ module mtp_fp_mul
       round_bit = prod_q[SigW-2];
       sticky = prod_q[SigW-3:0] != '0;
     end
-    round_up  = round_bit && (sticky || sig_norm[0]);
-    sig_round = {1'b0, sig_norm} + (SigW + 1)'(round_up);
-    exp_final = head2_q.exp + WideExpW'(prod_q[ProdW-1]) + WideExpW'(sig_round[SigW]);
+    exp_norm = head2_q.exp + WideExpW'(prod_q[ProdW-1]);
+  end
 
+  always_comb begin
+    special = head2_q.nan || head2_q.infinite || head2_q.zero;
     if (head2_q.nan) begin
-      result_d = QuietNan;
-    end else if (head2_q.infinite || exp_final >= ExpOverflow) begin
-      result_d = {head2_q.sign, ExpMax, {FracW{1'b0}}};
-    end else if (head2_q.zero || exp_final <= 0) begin
-      result_d = {head2_q.sign, {(FpW - 1) {1'b0}}};
+      special_value = QuietNan;
+    end else if (head2_q.infinite) begin
+      special_value = {head2_q.sign, ExpMax, {FracW{1'b0}}};
     end else begin
-      // A carry out of the rounding leaves the fraction at zero
-      result_d = {head2_q.sign, exp_final[ExpW-1:0], sig_round[FracW-1:0]};
+      special_value = {head2_q.sign, {(FpW - 1) {1'b0}}};
     end
   end
+
+  mtp_fp_round u_round (
+      .sign         (head2_q.sign),
+      .exp          (exp_norm),
+      .sig          (sig_norm),
+      .round_bit    (round_bit),
+      .sticky       (sticky),
+      .special      (special),
+      .special_value(special_value),
+      .result       (result_d)
+  );
 
   always_ff @(posedge clk) begin
     result <= result_d;

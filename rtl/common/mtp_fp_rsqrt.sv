@@ -28,6 +28,7 @@ module mtp_fp_rsqrt
   localparam int unsigned CorrW = 2 * HalfW + 1;
   localparam int unsigned RefineW = 41;
   localparam int unsigned ArithStages = 11;
+  localparam int unsigned WideExpW = 10;
   localparam logic [ExpW-1:0] ExpMax = '1;
   localparam logic [ExpW:0] ExpBase = (ExpW + 1)'(190);
   localparam mtp_fp_t QuietNan = 32'h7fc0_0000;
@@ -211,26 +212,36 @@ module mtp_fp_rsqrt
 
   // Stage 11: round and pack
   logic ge_one;
-  logic [SigW:0] mant;
-  logic [ExpW-1:0] exp_out;
+  logic [SigW-1:0] sig_norm;
+  logic round_bit;
+  logic signed [WideExpW-1:0] exp_norm;
   mtp_fp_t result_d;
 
   assign ge_one = y2_q[RefineW-1];
 
   always_comb begin
     if (ge_one) begin
-      mant = {1'b0, y2_q[RefineW-1-:SigW]} + (SigW + 1)'(y2_q[16]);
+      sig_norm  = y2_q[RefineW-1-:SigW];
+      round_bit = y2_q[16];
     end else begin
-      mant = {1'b0, y2_q[RefineW-2-:SigW]} + (SigW + 1)'(y2_q[15]);
+      sig_norm  = y2_q[RefineW-2-:SigW];
+      round_bit = y2_q[15];
     end
-    exp_out = head_q[ArithStages-2].exp + ExpW'(ge_one) + ExpW'(mant[SigW]);
-
-    if (head_q[ArithStages-2].special) begin
-      result_d = head_q[ArithStages-2].special_value;
-    end else begin
-      result_d = {1'b0, exp_out, mant[FracW-1:0]};
-    end
+    exp_norm = $signed({2'b00, head_q[ArithStages-2].exp}) + WideExpW'(ge_one);
   end
+
+  // y2 is an approximation, so ties need not go to even, and we round half up
+  // by holding the sticky bit set.
+  mtp_fp_round u_round (
+      .sign         (1'b0),
+      .exp          (exp_norm),
+      .sig          (sig_norm),
+      .round_bit    (round_bit),
+      .sticky       (1'b1),
+      .special      (head_q[ArithStages-2].special),
+      .special_value(head_q[ArithStages-2].special_value),
+      .result       (result_d)
+  );
 
   // Output delay up to the package latency
   localparam int unsigned PadStages = FpRsqrtLatency - ArithStages;

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS mtp_pkg.sv mtp_delay.sv mtp_fifo.sv fakeregfile_128x64.sv mtp_ram_1r1w.sv mtp_fp_mul.sv mtp_fp_add.sv mtp_fp_f2i16.sv mtp_coef_store.sv mtp_coef_judge.sv mtp_coef_damp.sv mtp_coef_lut.sv mtp_coef_chains.sv mtp_coef_ctrl.sv mtp_coef.sv mtp_fv_coef_units.sv mtp_fv_coef_jobs.sv --top mtp_fv_coef_jobs
+read_slang -DSYNTHESIS mtp_pkg.sv mtp_delay.sv mtp_fifo.sv fakeregfile_128x64.sv mtp_ram_1r1w.sv mtp_fp_round.sv mtp_fp_mul.sv mtp_fp_add.sv mtp_fp_f2i16.sv mtp_coef_store.sv mtp_coef_judge.sv mtp_coef_damp.sv mtp_coef_lut.sv mtp_coef_chains.sv mtp_coef_ctrl.sv mtp_coef.sv mtp_fv_coef_units.sv mtp_fv_coef_jobs.sv --top mtp_fv_coef_jobs
 prep -top mtp_fv_coef_jobs
 flatten
 # Data the properties never read is left free, and so is the store's init flag, which only
@@ -24,6 +24,7 @@ opt_clean
 ../../../rtl/common/mtp_fifo.sv
 ../../../rtl/common/macros/fakeregfile_128x64.sv
 ../../../rtl/common/mtp_ram_1r1w.sv
+../../../rtl/common/mtp_fp_round.sv
 ../../../rtl/common/mtp_fp_mul.sv
 ../../../rtl/common/mtp_fp_add.sv
 ../../../rtl/common/mtp_fp_f2i16.sv

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS mtp_pkg.sv mtp_coef_pkg.sv mtp_dpd_pkg.sv mtp_delay.sv mtp_fifo.sv fakeregfile_128x64.sv mtp_ram_1r1w.sv mtp_mag.sv mtp_fp_mul.sv mtp_fp_add.sv mtp_fp_f2i16.sv mtp_coef_store.sv mtp_coef_judge.sv mtp_coef_damp.sv mtp_coef_lut.sv mtp_coef_chains.sv mtp_coef_ctrl.sv mtp_coef.sv mtp_lut_wr_merge.sv mtp_dpd_hb.sv mtp_dpd_branch.sv mtp_dpd.sv mtp_fv_coef_units.sv mtp_fv_lut_banks.sv --top mtp_fv_lut_banks
+read_slang -DSYNTHESIS mtp_pkg.sv mtp_coef_pkg.sv mtp_dpd_pkg.sv mtp_delay.sv mtp_fifo.sv fakeregfile_128x64.sv mtp_ram_1r1w.sv mtp_mag.sv mtp_fp_round.sv mtp_fp_mul.sv mtp_fp_add.sv mtp_fp_f2i16.sv mtp_coef_store.sv mtp_coef_judge.sv mtp_coef_damp.sv mtp_coef_lut.sv mtp_coef_chains.sv mtp_coef_ctrl.sv mtp_coef.sv mtp_lut_wr_merge.sv mtp_dpd_hb.sv mtp_dpd_branch.sv mtp_dpd.sv mtp_fv_coef_units.sv mtp_fv_lut_banks.sv --top mtp_fv_lut_banks
 prep -top mtp_fv_lut_banks
 flatten
 # Data the properties never read is left free, and so is the store's init flag, which only
@@ -27,6 +27,7 @@ opt_clean
 ../../../rtl/common/macros/fakeregfile_128x64.sv
 ../../../rtl/common/mtp_ram_1r1w.sv
 ../../../rtl/common/mtp_mag.sv
+../../../rtl/common/mtp_fp_round.sv
 ../../../rtl/common/mtp_fp_mul.sv
 ../../../rtl/common/mtp_fp_add.sv
 ../../../rtl/common/mtp_fp_f2i16.sv

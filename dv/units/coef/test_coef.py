@@ -7,6 +7,7 @@ SOURCES = [
     "common/mtp_fifo.sv",
     "common/mtp_ram_1r1w.sv",
     "common/mtp_delay.sv",
+    "common/mtp_fp_round.sv",
     "common/mtp_fp_add.sv",
     "common/mtp_fp_mul.sv",
     "common/mtp_fp_f2i16.sv",

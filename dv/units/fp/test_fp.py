@@ -4,6 +4,7 @@ import simrun
 
 SOURCES = [
     "pkg/mtp_pkg.sv",
+    "common/mtp_fp_round.sv",
     "common/mtp_fp_add.sv",
     "common/mtp_fp_mul.sv",
     "common/mtp_fp_rsqrt_table.sv",
