@@ -61,6 +61,7 @@ align/mtp_align_power.sv
 align/mtp_align_ctrl.sv
 align/mtp_align.sv
 adapt/mtp_adapt_basis.sv
+adapt/mtp_adapt_gram_lane.sv
 adapt/mtp_adapt_gram.sv
 adapt/mtp_adapt_norm.sv
 adapt/mtp_adapt_solve_mem.sv

@@ -1,4 +1,5 @@
 adapt/mtp_adapt_basis.sv
+adapt/mtp_adapt_gram_lane.sv
 adapt/mtp_adapt_gram.sv
 adapt/mtp_adapt_norm.sv
 adapt/mtp_adapt_solve_mem.sv

@@ -1,8 +1,8 @@
 // Gram accumulation of the adaptation engine. Sixteen complex MAC lanes share
 // the M(M+1)/2 + 2M entries, lane l owning the entries g with g mod 16 = l, so
 // every term beat is issued as one slot per clock for ceil(entries / 16)
-// clocks. Each 48-bit accumulator is split into a low and a high half that are
-// added one clock apart, which keeps every carry chain to 24 bits.
+// clocks. We walk the entries once at setup to fill the row and column tables
+// of the lanes, and the lanes share the beat registers, valids and read port.
 module mtp_adapt_gram
   import mtp_pkg::*;
 #(
@@ -42,19 +42,10 @@ module mtp_adapt_gram
 
   localparam int unsigned Lanes = GramLanes;
   localparam int unsigned Slots = GramSlots;
-  localparam int unsigned HalfW = AccW / 2;
-  localparam int unsigned ProductW = 2 * SampleW;
-  localparam int unsigned TermW = ProductW + 1;
-  localparam int unsigned TermHighW = TermW - HalfW;
   localparam logic [GramSrcW-1:0] SrcU = GramSrcW'(MaxCoefs);
   localparam logic [GramSrcW-1:0] SrcY = GramSrcW'(MaxCoefs + 1);
 
-  typedef logic [HalfW-1:0] half_t;
-
   // Entry table walk
-  logic tab_used_q[Lanes][Slots];
-  logic [GramSrcW-1:0] tab_row_q[Lanes][Slots];
-  logic [GramSrcW-1:0] tab_col_q[Lanes][Slots];
   logic walking_q;
   logic [GramSrcW-1:0] walk_row_q;
   logic [GramSrcW-1:0] walk_col_q;
@@ -118,19 +109,9 @@ module mtp_adapt_gram
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (setup) begin
-      for (int l = 0; l < Lanes; l++) begin
-        for (int c = 0; c < Slots; c++) begin
-          tab_used_q[l][c] <= 1'b0;
-        end
-      end
-    end else if (walking_q && walk_slot_q < GramSlotW'(Slots)) begin
-      tab_used_q[walk_lane_q][walk_slot_q] <= 1'b1;
-      tab_row_q[walk_lane_q][walk_slot_q]  <= walk_row_q;
-      tab_col_q[walk_lane_q][walk_slot_q]  <= walk_col_q;
-    end
-  end
+  logic table_write;
+
+  assign table_write = walking_q && walk_slot_q < GramSlotW'(Slots);
 
   assign setup_done  = !walking_q && !setup;
   assign beat_clocks = slots_q;
@@ -228,17 +209,11 @@ module mtp_adapt_gram
   // MAC lanes
   // The read port shares the slot multiplexers of the lanes, which are idle
   // whenever the normalization reads.
-  half_t acc_re_lo_q[Lanes][Slots];
-  half_t acc_re_hi_q[Lanes][Slots];
-  half_t acc_im_lo_q[Lanes][Slots];
-  half_t acc_im_hi_q[Lanes][Slots];
   logic [GramSlotW-1:0] lookup_slot;
   logic [GramSlotW-1:0] low_slot;
   logic [GramSlotW-1:0] high_slot;
-  half_t lane_re_lo[Lanes];
-  half_t lane_im_lo[Lanes];
-  half_t lane_re_hi[Lanes];
-  half_t lane_im_hi[Lanes];
+  logic signed [AccW-1:0] lane_re[Lanes];
+  logic signed [AccW-1:0] lane_im[Lanes];
   logic [GramSrcW-1:0] lane_row[Lanes];
   logic [GramSrcW-1:0] lane_col[Lanes];
 
@@ -247,107 +222,37 @@ module mtp_adapt_gram
   assign high_slot = rd_valid ? rd_slot : stage_slot_q[3];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    logic used_q;
-    mtp_iq_t left_q;
-    mtp_iq_t right_q;
-    logic [GramSrcW-1:0] col;
-    logic signed [ProductW-1:0] prod_ii_q;
-    logic signed [ProductW-1:0] prod_qq_q;
-    logic signed [ProductW-1:0] prod_iq_q;
-    logic signed [ProductW-1:0] prod_qi_q;
-    logic used2_q;
-    logic signed [TermW-1:0] term_re_q;
-    logic signed [TermW-1:0] term_im_q;
-    logic used3_q;
-    logic [HalfW:0] sum_re_lo;
-    logic [HalfW:0] sum_im_lo;
-    logic carry_re_q;
-    logic carry_im_q;
-    logic [TermHighW-1:0] high_re_q;
-    logic [TermHighW-1:0] high_im_q;
-    logic used4_q;
-
-    assign lane_row[l] = tab_row_q[l][lookup_slot];
-    assign lane_col[l] = tab_col_q[l][lookup_slot];
-    assign col = lane_col[l];
-
-    // Operands of conj(left) * right
-    always_ff @(posedge clk) begin
-      used_q <= tab_used_q[l][issue_slot_q];
-      left_q <= op_phi_q[lane_row[l]];
-      if (col == SrcU) begin
-        right_q <= op_u_q;
-      end else if (col == SrcY) begin
-        right_q <= op_y_q;
-      end else begin
-        right_q <= op_phi_q[col];
-      end
-    end
-
-    // Products
-    always_ff @(posedge clk) begin
-      prod_ii_q <= left_q.i * right_q.i;
-      prod_qq_q <= left_q.q * right_q.q;
-      prod_iq_q <= left_q.i * right_q.q;
-      prod_qi_q <= left_q.q * right_q.i;
-      used2_q   <= used_q;
-    end
-
-    // Term
-    always_ff @(posedge clk) begin
-      term_re_q <= TermW'(prod_ii_q) + TermW'(prod_qq_q);
-      term_im_q <= TermW'(prod_iq_q) - TermW'(prod_qi_q);
-      used3_q   <= used2_q;
-    end
-
-    // Low halves
-    assign lane_re_lo[l] = acc_re_lo_q[l][low_slot];
-    assign lane_im_lo[l] = acc_im_lo_q[l][low_slot];
-    assign lane_re_hi[l] = acc_re_hi_q[l][high_slot];
-    assign lane_im_hi[l] = acc_im_hi_q[l][high_slot];
-    assign sum_re_lo = {1'b0, lane_re_lo[l]} + {1'b0, term_re_q[HalfW-1:0]};
-    assign sum_im_lo = {1'b0, lane_im_lo[l]} + {1'b0, term_im_q[HalfW-1:0]};
-
-    always_ff @(posedge clk) begin
-      carry_re_q <= sum_re_lo[HalfW];
-      carry_im_q <= sum_im_lo[HalfW];
-      high_re_q  <= term_re_q[TermW-1:HalfW];
-      high_im_q  <= term_im_q[TermW-1:HalfW];
-      used4_q    <= used3_q;
-    end
-
-    // Accumulators are cleared at setup. A flush only stops the valids, since
-    // the next task clears them again.
-    always_ff @(posedge clk) begin
-      if (setup) begin
-        for (int c = 0; c < Slots; c++) begin
-          acc_re_lo_q[l][c] <= '0;
-          acc_im_lo_q[l][c] <= '0;
-          acc_re_hi_q[l][c] <= '0;
-          acc_im_hi_q[l][c] <= '0;
-        end
-      end else begin
-        if (stage_valid_q[2] && used3_q) begin
-          acc_re_lo_q[l][stage_slot_q[2]] <= sum_re_lo[HalfW-1:0];
-          acc_im_lo_q[l][stage_slot_q[2]] <= sum_im_lo[HalfW-1:0];
-        end
-        if (stage_valid_q[3] && used4_q) begin
-          acc_re_hi_q[l][stage_slot_q[3]] <= lane_re_hi[l] + HalfW'($signed(
-              high_re_q
-          )) + HalfW'(carry_re_q);
-          acc_im_hi_q[l][stage_slot_q[3]] <= lane_im_hi[l] + HalfW'($signed(
-              high_im_q
-          )) + HalfW'(carry_im_q);
-        end
-      end
-    end
+    mtp_adapt_gram_lane u_lane (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .setup          (setup),
+        .table_write    (table_write && walk_lane_q == GramLaneW'(l)),
+        .table_slot     (walk_slot_q),
+        .table_row      (walk_row_q),
+        .table_col      (walk_col_q),
+        .op_phi         (op_phi_q),
+        .op_u           (op_u_q),
+        .op_y           (op_y_q),
+        .issue_slot     (issue_slot_q),
+        .lookup_slot    (lookup_slot),
+        .low_slot       (low_slot),
+        .high_slot      (high_slot),
+        .low_write      (stage_valid_q[2]),
+        .low_write_slot (stage_slot_q[2]),
+        .high_write     (stage_valid_q[3]),
+        .high_write_slot(stage_slot_q[3]),
+        .acc_re         (lane_re[l]),
+        .acc_im         (lane_im[l]),
+        .row            (lane_row[l]),
+        .col            (lane_col[l])
+    );
   end
 
   // Read port
   always_ff @(posedge clk) begin
     if (rd_valid) begin
-      rd_re  <= {lane_re_hi[rd_lane], lane_re_lo[rd_lane]};
-      rd_im  <= {lane_im_hi[rd_lane], lane_im_lo[rd_lane]};
+      rd_re  <= lane_re[rd_lane];
+      rd_im  <= lane_im[rd_lane];
       rd_row <= lane_row[rd_lane];
       rd_col <= lane_col[rd_lane];
     end
