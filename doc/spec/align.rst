@@ -85,14 +85,31 @@ and then, by Horner's rule in t/64,
 for each rail. The constants are 1/3, 1/2 and 1/6 in Q1.15. At p = 0 the interpolator returns
 u[n] exactly, and ``ua_p[n]`` approximates u(n - p/64).
 
-The fine search uses the start window and the lag L:
+The fine search uses the start window and the lag L. For each phase p it sums
 
 ``F(p) = sum over n = 4 .. 1027 with y[n + L] not marked of y[n + L] * conj(ua_p[n])``
 
+``E(p) = sum over the same n of |ua_p[n]|^2``
+
+where E(p) is an unsigned integer of at most 42 bits. The best phase is the one with the largest
+*fine score* ``P(F(p)) / E(p)``, so the search minimizes the NMSE of the window and not only
+maximizes the correlation. Scores are compared exactly by cross multiplication: a candidate a
+beats the best b so far when ``P(F(a)) * E(b) > P(F(b)) * E(a)``, a product of at most 98 bits.
+A phase with ``E(p) = 0`` has the score 0. It beats nothing, and as the best so far it is
+beaten by any candidate with ``P(F(a)) > 0``, although both cross products are then 0.
+Candidates are compared in the order of increasing p, so the lowest p wins a tie, and a search
+whose scores are all 0 gives its lowest p.
+
+The normalization matters because the cubic interpolator reads ``u[n-1] .. u[n+2]``, so it is
+off centre and its gain rises with frequency and with p. Without it, ``P(F(p))`` alone peaks one
+to two phase steps past the NMSE minimum on a 200 MHz wide signal, on the steep side, where
+one step moves the NMSE of a well adapted chain by more than half. The choice between two such
+phases then follows the noise and the window, and the NMSE scatters from capture to capture far
+more than the feedback noise explains.
+
 It runs two passes of 16 lanes. The first pass evaluates p = -32 + 4k, k = 0 .. 15, and gives
 the best p1. The second evaluates p = p1 - 8 + k, k = 0 .. 15, with a lane idle where p is
-outside -32 .. 31. The phase is the p of the second pass with the largest ``P(F(p))``, the
-lowest p on a tie.
+outside -32 .. 31. The phase is the best p of the second pass.
 
 Final pass
 ----------

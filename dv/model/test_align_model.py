@@ -178,3 +178,29 @@ def test_neighbouring_lags_are_one_delay(reference):
     result = align.align(cap, 64, 500)
     assert abs(result.lag_end - result.lag) <= 1
     assert result.cause == align.CAUSE_NONE
+
+
+def test_fine_search_takes_the_largest_normalized_score(reference):
+    from fractions import Fraction
+
+    rng = np.random.default_rng(8)
+    for trial in range(4):
+        delay = 37 + float(rng.uniform(0, 1))
+        cap = align.unpack_capture(*align.capture_words(reference, SIZE, delay, gain=0.7, snr_db=30, seed=trial))
+        lag = align.coarse_search(cap, align.START_FIRST, 64)[0]
+
+        def score(phase):
+            power, energy = align.fine_sums(cap, lag, phase)
+            return Fraction(power, energy) if energy else Fraction(0)
+
+        first = [-32 + 4 * k for k in range(16)]
+        coarse = max(first, key=lambda p: (score(p), -p))
+        second = [p for p in range(coarse - 8, coarse + 8) if -32 <= p <= 31]
+        assert align.fine_search(cap, lag) == max(second, key=lambda p: (score(p), -p))
+
+
+def test_fine_score_ties_and_zero_energy():
+    assert align.best_score([(4, 2), (6, 3), (2, 1)]) == 0
+    assert align.best_score([(0, 0), (0, 5), (1, 10)]) == 2
+    assert align.best_score([(0, 0), (0, 0)]) == 0
+    assert align.best_score([(3, 1), (9, 0)]) == 0

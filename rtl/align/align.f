@@ -4,5 +4,6 @@ align/mtp_align_farrow.sv
 align/mtp_align_lane.sv
 align/mtp_align_corr.sv
 align/mtp_align_power.sv
+align/mtp_align_score.sv
 align/mtp_align_ctrl.sv
 align/mtp_align.sv

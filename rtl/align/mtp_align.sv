@@ -1,8 +1,8 @@
 // Time alignment unit. It reads the reference and feedback of one capture as
 // the adaptation reader, finds the coarse lag in two windows and the fine
-// phase with a Farrow interpolator, forms the gain and NMSE sums in a final
-// pass, and then serves the aligned capture as a stream for as long as the
-// engine holds the job.
+// phase with a Farrow interpolator and a score search, forms the gain and NMSE
+// sums in a final pass, and then serves the aligned capture as a stream for as
+// long as the engine holds the job.
 module mtp_align
   import mtp_pkg::*;
   import mtp_align_pkg::*;
@@ -85,6 +85,18 @@ module mtp_align
   logic power_finish;
   logic power_conf_valid;
   logic [ConfW-1:0] power_conf;
+  logic power_issue_valid;
+  logic [LaneIdxW-1:0] power_issue_lane;
+  logic power_lane_valid;
+  logic [PowerW-1:0] power_lane;
+  logic signed [TagW-1:0] power_lane_tag;
+
+  // Fine score search
+  logic [EnergyW-1:0] energy[CorrLanes];
+  logic score_enable;
+  logic score_hold;
+  logic score_done;
+  logic signed [PhaseW-1:0] score_best;
 
   // Stream buffer
   logic stream_out;
@@ -178,6 +190,9 @@ module mtp_align
       .power_finish    (power_finish),
       .power_conf_valid(power_conf_valid),
       .power_conf      (power_conf),
+      .score_enable    (score_enable),
+      .score_done      (score_done),
+      .score_best      (score_best),
       .stream_out      (stream_out),
       .stream_level    (stream_level),
       .stream_end      (stream_end),
@@ -215,6 +230,7 @@ module mtp_align
       .fine_ua    (fine_ua),
       .acc_re     (acc_re),
       .acc_im     (acc_im),
+      .energy     (energy),
       .count      (count),
       .pass_done  (pass_done)
   );
@@ -224,6 +240,7 @@ module mtp_align
       .rst_n      (rst_n),
       .clear      (power_clear),
       .start      (power_start),
+      .hold       (score_hold),
       .acc_re     (acc_re),
       .acc_im     (acc_im),
       .lane_active(lane_active),
@@ -232,9 +249,30 @@ module mtp_align
       .range_lags (power_range),
       .done       (power_done),
       .best_tag   (power_best),
+      .issue_valid(power_issue_valid),
+      .issue_lane (power_issue_lane),
+      .lane_valid (power_lane_valid),
+      .lane_power (power_lane),
+      .lane_tag   (power_lane_tag),
       .finish     (power_finish),
       .conf_valid (power_conf_valid),
       .conf       (power_conf)
+  );
+
+  mtp_align_score u_score (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     (score_enable),
+      .issue_valid(power_issue_valid),
+      .issue_lane (power_issue_lane),
+      .energy     (energy),
+      .lane_valid (power_lane_valid),
+      .lane_power (power_lane),
+      .lane_tag   (power_lane_tag),
+      .search_done(power_done),
+      .hold       (score_hold),
+      .done       (score_done),
+      .best_phase (score_best)
   );
 
   // Aligned stream buffer

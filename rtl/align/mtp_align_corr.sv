@@ -2,7 +2,8 @@
 // feedback of each step meets the reference of the same step delayed by the
 // lane number, so lane k sees lag 16q + k. In a fine pass every lane takes the
 // delayed feedback and its own interpolated reference, and in the final pass
-// lanes 0 to 2 form the three sums and the term count runs.
+// lanes 0 to 2 form the three sums and the term count runs. Only a fine pass
+// sums the energy of each lane's interpolated reference.
 module mtp_align_corr
   import mtp_pkg::*;
   import mtp_align_pkg::*;
@@ -21,6 +22,7 @@ module mtp_align_corr
     input  mtp_iq_t                          fine_ua    [CorrLanes],
     output logic signed     [      AccW-1:0] acc_re     [CorrLanes],
     output logic signed     [      AccW-1:0] acc_im     [CorrLanes],
+    output logic            [   EnergyW-1:0] energy     [CorrLanes],
     output logic            [TermCountW-1:0] count,
     output logic                             pass_done
 );
@@ -101,14 +103,16 @@ module mtp_align_corr
     end
 
     mtp_align_lane u_lane (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .clear (clear),
-        .enable(enable[k]),
-        .a     (a[k]),
-        .b     (b[k]),
-        .acc_re(acc_re[k]),
-        .acc_im(acc_im[k])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (clear),
+        .enable       (enable[k]),
+        .energy_enable(fine),
+        .a            (a[k]),
+        .b            (b[k]),
+        .acc_re       (acc_re[k]),
+        .acc_im       (acc_im[k]),
+        .energy       (energy[k])
     );
   end
 

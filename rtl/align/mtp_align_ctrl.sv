@@ -3,7 +3,8 @@
 // passes, the final pass and then any number of aligned streams. For each pass
 // we set up the reader ranges and the lane settings, feed one step per clock
 // while both samples are there, and decide on the next pass from the lag
-// power search. An abort drops the pass at once and drains before idle.
+// power search, or from the fine score search after a fine pass. An abort
+// drops the pass at once and drains before idle.
 module mtp_align_ctrl
   import mtp_pkg::*;
   import mtp_align_pkg::*;
@@ -67,6 +68,10 @@ module mtp_align_ctrl
     output logic                                 power_finish,
     input  logic                                 power_conf_valid,
     input  logic              [       ConfW-1:0] power_conf,
+    // Fine score search
+    output logic                                 score_enable,
+    input  logic                                 score_done,
+    input  logic signed       [      PhaseW-1:0] score_best,
     // Aligned stream buffer
     input  logic                                 stream_out,
     input  logic              [StreamLevelW-1:0] stream_level,
@@ -410,8 +415,10 @@ module mtp_align_ctrl
   assign rd_ref_first = ref_first_q;
   assign rd_ref_last = ref_last_q;
   assign rd_fb_last = fb_last_q;
-  assign rd_start = state_q == StStart;
-  assign rd_flush = state_q == StFlush;
+  // The reader is flushed in the cycle of an abort already, because a read it
+  // raised in that cycle would reach the memory after the job has ended.
+  assign rd_start = (state_q == StStart) && !end_job;
+  assign rd_flush = (state_q == StFlush) || end_job;
   assign pass_clear = state_q == StStart;
   assign mode = mode_q;
   assign stream_flush = state_q == StFlush;
@@ -430,6 +437,14 @@ module mtp_align_ctrl
 
   assign power_range = range_q;
   assign power_clear = (state_q == StStart) && first_pass_q;
+
+  // Fine searches end on the score search
+  logic fine_search;
+  logic search_done;
+
+  assign fine_search  = search_q inside {SearchFine1, SearchFine2};
+  assign score_enable = (state_q == StPower) && fine_search;
+  assign search_done  = fine_search ? score_done : power_done;
 
   // Main sequence
   always_ff @(posedge clk or negedge rst_n) begin
@@ -523,7 +538,7 @@ module mtp_align_ctrl
           end
 
           StPower: begin
-            if (power_done) begin
+            if (search_done) begin
               first_pass_q <= 1'b0;
               case (search_q)
                 SearchStart, SearchEnd: begin
@@ -539,13 +554,13 @@ module mtp_align_ctrl
                   end
                 end
                 SearchFine1: begin
-                  coarse_phase_q <= PhaseW'(power_best);
+                  coarse_phase_q <= score_best;
                   search_q <= SearchFine2;
                   first_pass_q <= 1'b1;
                   state_q <= StSetup;
                 end
                 default: begin
-                  phase_q  <= PhaseW'(power_best);
+                  phase_q  <= score_best;
                   search_q <= SearchFinal;
                   state_q  <= StSetup;
                 end

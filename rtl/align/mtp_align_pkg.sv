@@ -19,6 +19,11 @@ package mtp_align_pkg;
   localparam int unsigned PowerSumW = 65;
   localparam int unsigned LgW = 15;
   localparam int unsigned TagW = 11;
+  localparam int unsigned PowerLatency = 7;
+
+  // Fine score, the energy E(p) of a lane and the lag power P(F(p)) it divides
+  localparam int unsigned EnergyW = 42;
+  localparam int unsigned FinePowerW = 56;
 
   // Aligned stream buffer, deep enough to cover the interpolator in flight
   localparam int unsigned StreamDepth = 16;

@@ -3,6 +3,8 @@
 // tag (lag or phase) and the sum of the lag powers are kept across the passes
 // of one search. On finish the confidence lg(P_max) + lg(R) - lg(P_sum) is
 // formed. Every wide sum is split into 32-bit halves with a registered carry.
+// In a fine search the score search holds the issue and takes each lane's
+// power from the end of the pipeline.
 module mtp_align_power
   import mtp_pkg::*;
   import mtp_align_pkg::*;
@@ -11,6 +13,7 @@ module mtp_align_power
     input  logic                        rst_n,
     input  logic                        clear,
     input  logic                        start,
+    input  logic                        hold,
     input  logic signed [     AccW-1:0] acc_re     [CorrLanes],
     input  logic signed [     AccW-1:0] acc_im     [CorrLanes],
     input  logic        [CorrLanes-1:0] lane_active,
@@ -19,6 +22,11 @@ module mtp_align_power
     input  logic        [     LagW-1:0] range_lags,
     output logic                        done,
     output logic signed [     TagW-1:0] best_tag,
+    output logic                        issue_valid,
+    output logic        [ LaneIdxW-1:0] issue_lane,
+    output logic                        lane_valid,
+    output logic        [   PowerW-1:0] lane_power,
+    output logic signed [     TagW-1:0] lane_tag,
     input  logic                        finish,
     output logic                        conf_valid,
     output logic        [    ConfW-1:0] conf
@@ -33,7 +41,7 @@ module mtp_align_power
   localparam int unsigned WordW = 32;
   localparam int unsigned HighW = PowerW - WordW;
   localparam int unsigned SumHighW = PowerSumW - WordW;
-  localparam int unsigned PipeDepth = 7;
+  localparam int unsigned PipeDepth = PowerLatency;
   localparam int unsigned ExpW = 7;
   localparam int unsigned FracW = 8;
 
@@ -65,8 +73,8 @@ module mtp_align_power
   logic issue;
   logic issue_last;
 
-  assign issue = running_q;
-  assign issue_last = running_q && (&lane_q);
+  assign issue = running_q && !hold;
+  assign issue_last = issue && (&lane_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,7 +83,7 @@ module mtp_align_power
     end else if (start) begin
       running_q <= 1'b1;
       lane_q <= '0;
-    end else if (running_q) begin
+    end else if (issue) begin
       lane_q <= lane_q + 1'b1;
       if (&lane_q) begin
         running_q <= 1'b0;
@@ -186,6 +194,13 @@ module mtp_align_power
     power_high_q <= HighW'(upper2_q + (HighW + 1)'(word2_q[WordW]));
     power_low_q  <= word2_q[WordW-1:0];
   end
+
+  // Lanes to the score search
+  assign issue_valid = issue && lane_active[lane_q];
+  assign issue_lane = lane_q;
+  assign lane_valid = update_valid;
+  assign lane_power = {power_high_q, power_low_q};
+  assign lane_tag = tag_q[PipeDepth-1];
 
   // The first maximum of a search must replace the cleared one even at zero
   // power, so a search whose lanes all give zero still reports its lowest tag.

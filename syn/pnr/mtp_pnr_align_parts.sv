@@ -11,12 +11,14 @@ module mtp_pnr_align_parts
     input logic rst_n,
 
     // Correlator lane
-    input  logic                   lane_clear,
-    input  logic                   lane_enable,
-    input  mtp_iq_t                lane_a,
-    input  mtp_iq_t                lane_b,
-    output logic signed [AccW-1:0] lane_acc_re,
-    output logic signed [AccW-1:0] lane_acc_im,
+    input  logic                      lane_clear,
+    input  logic                      lane_enable,
+    input  logic                      lane_energy_enable,
+    input  mtp_iq_t                   lane_a,
+    input  mtp_iq_t                   lane_b,
+    output logic signed [   AccW-1:0] lane_acc_re,
+    output logic signed [   AccW-1:0] lane_acc_im,
+    output logic        [EnergyW-1:0] lane_energy,
 
     // Farrow interpolator
     input  logic                                     farrow_shift,
@@ -38,14 +40,16 @@ module mtp_pnr_align_parts
   end
 
   mtp_align_lane u_lane (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .clear (lane_clear),
-      .enable(lane_enable),
-      .a     (lane_a),
-      .b     (lane_b),
-      .acc_re(lane_acc_re),
-      .acc_im(lane_acc_im)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (lane_clear),
+      .enable       (lane_enable),
+      .energy_enable(lane_energy_enable),
+      .a            (lane_a),
+      .b            (lane_b),
+      .acc_re       (lane_acc_re),
+      .acc_im       (lane_acc_im),
+      .energy       (lane_energy)
   );
 
   mtp_align_farrow #(

@@ -166,25 +166,47 @@ def farrow(cap, phase, first, count):
     return farrow_rail(cap.u_i, phase, first, count), farrow_rail(cap.u_q, phase, first, count)
 
 
-def fine_power(cap, lag, phase):
-    """P(F(p)) over the start window."""
+def fine_sums(cap, lag, phase):
+    """P(F(p)) and E(p) over the terms of the start window."""
     n = np.arange(START_FIRST, START_FIRST + WINDOW)
     keep = ~cap.marked[n + lag]
     ua_i, ua_q = farrow(cap, phase, START_FIRST, WINDOW)
     y_i = np.where(keep, cap.y_i[n + lag], 0)
     y_q = np.where(keep, cap.y_q[n + lag], 0)
     re, im = conj_products(y_i, y_q, ua_i, ua_q)
-    return lag_power([re.sum()], [im.sum()])[0]
+    energy = int(np.where(keep, ua_i * ua_i + ua_q * ua_q, 0).sum())
+    return lag_power([re.sum()], [im.sum()])[0], energy
+
+
+def fine_power(cap, lag, phase):
+    """P(F(p)) over the start window."""
+    return fine_sums(cap, lag, phase)[0]
+
+
+def best_score(scores):
+    """Index of the largest P / E, compared by cross multiplication, the lowest one on a tie.
+
+    A zero energy scores 0 and beats nothing, so it is skipped rather than multiplied.
+    """
+    best = 0
+    for index, (power, energy) in enumerate(scores):
+        if energy == 0:
+            continue
+        best_power, best_energy = scores[best]
+        if best_energy == 0:
+            if power > 0:
+                best = index
+        elif power * best_energy > best_power * energy:
+            best = index
+    return best
 
 
 def fine_search(cap, lag):
     """Chosen phase after the two passes of 16 lanes."""
     first = [PHASE_MIN + 4 * k for k in range(LANES)]
-    powers = [fine_power(cap, lag, p) for p in first]
-    coarse_phase = first[peak_index(powers)]
+    coarse_phase = first[best_score([fine_sums(cap, lag, p) for p in first])]
     second = [p for p in range(coarse_phase - 8, coarse_phase + 8) if PHASE_MIN <= p <= PHASE_MAX]
-    powers = [fine_power(cap, lag, p) for p in second]
-    return second[peak_index(powers)]
+    return second[best_score([fine_sums(cap, lag, p) for p in second])]
 
 
 def final_pass(cap, lag, phase):
