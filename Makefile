@@ -117,5 +117,26 @@ tables:
 regs:
 	$(PYTHON) scripts/gen_regs.py
 
+judge-scatter:
+	$(PYTHON) dv/model/judge_scatter.py --out $(BUILD)/judge_scatter --jobs 3
+
+judge-sweep:
+	$(PYTHON) dv/model/judge_sweep.py --out $(BUILD)/judge_sweep --jobs 3 --export dv/tests/cases/judge_sweep_chains.json
+
+# Deliberate test bug: judge_sweep_chains must fail against a copy of rtl/ with the noise-only
+# judge, and fail on the outcome rule, not only on the reference. A build error is no kill.
+JUDGE_BUG := $(abspath $(BUILD))/judge_sweep_bug
+
+judge-sweep-bug:
+	rm -rf $(JUDGE_BUG) && mkdir -p $(JUDGE_BUG) && cp -r rtl $(JUDGE_BUG)/rtl
+	patch -s -d $(JUDGE_BUG)/rtl -p1 < dv/units/coef/noise_only_judge.patch
+	@if MTP_RTL=$(JUDGE_BUG)/rtl MTP_BUILD=$(JUDGE_BUG)/sim PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/model:$(CURDIR)/dv/harness:$(CURDIR)/dv/units/coef \
+	  $(PYTHON) -c 'import simrun, test_coef; simrun.run("mtp_coef", "tb_coef", [simrun.RTL / f for f in test_coef.SOURCES] + simrun.read_filelist("coef/coef.f"), "coef", testcase="judge_sweep_chains")' \
+	  > $(JUDGE_BUG)/run.log 2>&1; then echo "judge_sweep_chains passed with the noise-only judge"; exit 1; fi
+	@! grep -q MTP_BUILD_FAILED $(JUDGE_BUG)/run.log || { echo "build error, see $(JUDGE_BUG)/run.log"; exit 1; }
+	@grep -E "outcome rule: .*(accepted|rolled back)$$" $(JUDGE_BUG)/run.log | sed 's/^.*outcome rule: //' || \
+	  { echo "judge_sweep_chains failed, but no chain broke the outcome rule"; exit 1; }
+	@grep -o "[0-9]* of [0-9]* chains break the outcome rule.*; first" $(JUDGE_BUG)/run.log
+
 clean:
 	rm -rf $(BUILD)

@@ -34,44 +34,79 @@ one job at a time.
 Judging
 -------
 
-Each chain has a *baseline* (a mean corrected NMSE with its variance and capture count) and may
-have a *trial*. For a set of k captures with corrected NMSE x_i and standard error sigma_i, the
-mean is ``S * inv(k)`` and the variance of the mean is ``V * inv(k)^2``, with ``S = sum x_i``,
-``V = sum sigma_i^2`` and ``inv(k)`` the float nearest 1/k. ``inv(k)^2`` is the constant
-``inv(k) * inv(k)`` rounded to single. All arithmetic is single precision on the shared units,
-each product and sum is rounded once, in the order written, and the variance terms are formed as
-``sigma * sigma``. A non-finite x or sigma makes the job a reject with ``CauseCapture`` and rolls
-back a trial on air, because the trial cannot be judged by this job.
+Each chain has a *baseline*, the captures of its last good bank, and may have a *trial*, the
+captures of the bank under trial. A set of k captures keeps the sums ``S = sum x_i`` and
+``V = sum v_i`` and the count k. Its mean is ``S * inv(k)`` and the variance of its mean is
+``V * inv(k)^2``, with ``inv(k)`` the float nearest 1/k and ``inv(k)^2`` the constant
+``inv(k) * inv(k)`` rounded to single. The corrected NMSE x of the NMSE task lies in 0 .. 1.
+
+The variance v of one capture has two terms. The first is the feedback noise, from the standard
+error sigma of the NMSE task. The second is the scatter that comes with the waveform content of
+each capture window, which the noise does not explain: with the feedback noise off and the
+alignment fixed, the corrected NMSE of one bank still moves by 11% to 15% (relative standard
+deviation) between 2,048-sample captures, and by half that at 8,192 samples. We model it as a
+relative term whose variance falls as 1/N:
+
+``q = m * c``, ``w = q * s``, ``v = q * w + sigma * sigma``
+
+where c is ``ADAPT_JUDGE_SCATTER`` (the relative scatter of one 2,048-sample capture) and s is
+1, 0.5 or 0.25 for a capture of 2,048, 4,096 or 8,192 samples, the length of the job's slot.
+The level m is x while the chain has no baseline and ``max(x, B)`` once it has one, with B the
+baseline mean. Taking the scatter at B or above keeps a low outlier from shrinking its own
+variance, so a worse trial cannot pass on one lucky capture. The reset value of c, 0.2, is the
+largest scatter measured on the model (``make judge-scatter``) with a margin of about 30%. A
+larger c makes the judge slower to decide and never makes it decide more often. The robustness
+of the judge was shown at the reset value, and smaller values are meant for tests only.
+
+All arithmetic is single precision on the shared multiply-add chain, each product and sum is
+rounded once, in the order written, and ``sigma * sigma`` is rounded before it is added. A
+non-finite x or sigma makes the job a reject with ``CauseCapture`` and rolls back a trial on
+air, because the trial cannot be judged by this job.
 
 When step 3 of a job has measured x:
 
-* **No baseline and no earlier measurement.** x is kept as the chain's measurement, and the job
-  ends with ``EndMeasure``.
+* **No baseline and no earlier measurement.** x and v are kept as the chain's measurement, and
+  the job ends with ``EndMeasure``.
 * **No baseline, an earlier measurement x1.** If ``x <= 1.2589254 * x1`` and
-  ``x1 <= 1.2589254 * x``, the two form the baseline (k = 2) and the job goes on to step 4.
-  The baseline mean is then ``(x1 + x) * 0.5``, with ``V = sigma1^2 + sigma^2``. Otherwise x
-  replaces x1 and the job ends with ``EndMeasure``. A chain has no solve before it
-  has a baseline (review case R2-1).
-* **A baseline and no trial.** The job goes on to step 4.
-* **A baseline and a trial.** x is added to the trial's set. With T and B the trial and
-  baseline means and VT and VB their variances, ``lim = 1.2589254 * B``,
+  ``x1 <= 1.2589254 * x``, the two form the baseline (k = 2, ``S = x1 + x``, ``V = v1 + v``)
+  and the job goes on to step 4. Otherwise x and v replace x1 and v1, and the job ends with
+  ``EndMeasure``. A chain has no solve before it has a baseline (review case R2-1).
+* **A baseline and no trial.** The bank on air is the last good one, so x should be one more
+  capture of the baseline. It is first checked against the baseline with the variance of one
+  capture at the level B, ``qb = B * c``, ``wb = qb * s``, ``vb = qb * wb + sigma * sigma``,
+  and ``e = x - B``. If ``e * e > (vb + VB) * 9``, the capture and the baseline disagree,
+  whichever of them is wrong: the baseline is cleared, x and v become the chain's measurement,
+  and the job ends with ``EndMeasure``. Otherwise x and v are added to the baseline if it has
+  fewer than eight captures, and the job goes on to step 4. A baseline therefore grows past two
+  captures after every rollback, and its own uncertainty shrinks for the next trial.
+* **A baseline and a trial.** x and v are added to the trial's set. With T and B the trial and
+  baseline means and VT and VB the variances of those means, ``lim = 1.2589254 * B``,
   ``var = VT + 1.5848932 * VB`` and ``d = T - lim``:
 
   - if d > 0 and ``d * d > 9 * var``, the trial is rolled back, and the job ends as a reject
     with ``CauseRollback``;
   - if d < 0 and ``d * d > 9 * var``, the trial is accepted: its coefficients and bank become
     the last good ones, its set becomes the baseline, and the job goes on to step 4;
-  - otherwise the trial stays on air and the job ends with ``EndHold`` if the trial has fewer
-    than eight captures. With eight, the trial is rolled back without a reject, the job ends
-    with ``EndHold``, and the chain *holds*: the scheduler skips it until a commit changes its
-    transmit settings or software requests a job for it (review case R2-2). The manager clears
-    the hold when it accepts a job of the chain, which only a software request can start while
-    the chain holds.
+  - otherwise the job ends with ``EndHold``, and the trial stays on air if it has fewer than
+    eight captures. At eight, the trial is rolled back without a reject. If the baseline then
+    has eight captures too, the chain *holds* (review case R2-2). Otherwise it goes on
+    adapting, and its next job adds a capture to the baseline before the next solve.
+
+A chain that holds is skipped by the scheduler. A commit that changes its transmit settings
+clears the hold together with the baseline, and software can request a job for it, which
+clears the hold when the manager accepts the job.
 
 The constants are 10^0.1 and 10^0.2 (1 dB on the mean and on its variance), and the test is
-evaluated as ``d * d > var * 9``. The baseline's own
-captures are those it was formed from, so an undecided trial adds captures to the trial's set
-only.
+evaluated as ``d * d > var * 9``. The baseline only takes captures while no trial is on air,
+so an undecided trial adds captures to the trial's set only.
+
+A bank 2 dB worse than the baseline is rolled back with a reject within eight captures when
+both sets are precise enough for it, which at 30 dB feedback SNR needs 8,192-sample captures
+and a baseline of several captures. Otherwise such a bank is rolled back without a reject at
+its eighth capture. Both outcomes keep the worse bank from becoming the last good one, but a
+chain whose updates are all rolled back that way holds rather than freezes, because only a
+decided rollback counts as a reject. The judge sweep of the verification document gives the
+rates and the captures that each decision took.
 
 Rollback, rejects and freeze
 ----------------------------
@@ -81,7 +116,8 @@ last good ones. It applies to a rejected trial, and also to a trial that cannot 
 (review case DR-1):
 
 * a job of the chain that ends before its step 3 for any reason;
-* a PA fault or over-power event latched on the chain;
+* a PA fault or over-power event latched on the chain, which also clears the baseline and
+  the measurement, because the PA may have changed;
 * a freeze of the chain;
 * a commit that changes the chain's carriers (enable, class, NCO word or gain), its output
   gain or its CFR settings, which also clears the baseline and the measurement (DR-4).

@@ -9,6 +9,8 @@ from mtp_model import coef
 from mtp_model.coef import Cause, CoefModel, End, Verdict
 
 ORDERS = (5, 3, 2, 0, 2, 0, 0, 0)
+# Length and ADAPT_JUDGE_SCATTER of the cases that test the noise term alone
+NOISE_ONLY = (2048, 0.0)
 
 
 def single(value):
@@ -113,8 +115,8 @@ def test_damped_update():
 # Judging
 
 def baseline(model, nmse=0.01, sigma=0.0005):
-    assert model.judge(0, nmse, sigma) == Verdict.MEASURE
-    assert model.judge(0, nmse * 1.1, sigma) == Verdict.SOLVE
+    assert model.judge(0, nmse, sigma, *NOISE_ONLY) == Verdict.MEASURE
+    assert model.judge(0, nmse * 1.1, sigma, *NOISE_ONLY) == Verdict.SOLVE
     assert model.chains[0].baseline.count == 2
 
 
@@ -127,22 +129,22 @@ def trial(model, mu=128):
 
 def test_first_measurements():
     model = CoefModel()
-    assert model.judge(0, 0.01, 0.001) == Verdict.MEASURE
+    assert model.judge(0, 0.01, 0.001, *NOISE_ONLY) == Verdict.MEASURE
     # More than 1 dB apart: the newer one replaces the older
-    assert model.judge(0, 0.02, 0.001) == Verdict.MEASURE
+    assert model.judge(0, 0.02, 0.001, *NOISE_ONLY) == Verdict.MEASURE
     assert model.chains[0].measurement == np.float32(0.02)
-    assert model.judge(0, 0.017, 0.001) == Verdict.SOLVE
+    assert model.judge(0, 0.017, 0.001, *NOISE_ONLY) == Verdict.SOLVE
     mean = model.chains[0].baseline.mean()
     assert abs(mean - 0.0185) < 1e-7
 
 
 def test_one_db_edge_of_the_baseline_pair():
     model = CoefModel()
-    model.judge(0, 0.01, 0.001)
-    assert model.judge(0, float(np.float32(0.01) * coef.MEAN_LIMIT), 0.001) == Verdict.SOLVE
+    model.judge(0, 0.01, 0.001, *NOISE_ONLY)
+    assert model.judge(0, float(np.float32(0.01) * coef.MEAN_LIMIT), 0.001, *NOISE_ONLY) == Verdict.SOLVE
     model = CoefModel()
-    model.judge(0, 0.01, 0.001)
-    assert model.judge(0, 0.0126, 0.001) == Verdict.MEASURE
+    model.judge(0, 0.01, 0.001, *NOISE_ONLY)
+    assert model.judge(0, 0.0126, 0.001, *NOISE_ONLY) == Verdict.MEASURE
 
 
 def test_trial_accepted_rejected_and_undecided():
@@ -151,13 +153,13 @@ def test_trial_accepted_rejected_and_undecided():
     trial(model)
     state = model.chains[0]
     assert state.active_bank == 1 and state.good_bank == 0
-    assert model.judge(0, 0.001, 0.0001) == Verdict.SOLVE
+    assert model.judge(0, 0.001, 0.0001, *NOISE_ONLY) == Verdict.SOLVE
     assert state.good_bank == 1 and state.trial is None and state.baseline.count == 1
 
     model = CoefModel()
     baseline(model)
     trial(model)
-    assert model.judge(0, 0.1, 0.0005) == Verdict.ROLLBACK
+    assert model.judge(0, 0.1, 0.0005, *NOISE_ONLY) == Verdict.ROLLBACK
     model.end(0, End.REJECT, Cause.ROLLBACK)
     state = model.chains[0]
     assert state.active_bank == 0 and state.trial is None and state.rejects == 1
@@ -166,11 +168,12 @@ def test_trial_accepted_rejected_and_undecided():
     baseline(model, sigma=0.005)
     trial(model)
     for _ in range(7):
-        assert model.judge(0, 0.0105, 0.005) == Verdict.HOLD
+        assert model.judge(0, 0.0105, 0.005, *NOISE_ONLY) == Verdict.HOLD
         assert not model.chains[0].hold
-    assert model.judge(0, 0.0105, 0.005) == Verdict.HOLD
+    assert model.judge(0, 0.0105, 0.005, *NOISE_ONLY) == Verdict.HOLD
     state = model.chains[0]
-    assert state.hold and state.trial is None and state.active_bank == state.good_bank == 0
+    # Rolled back at the eighth capture, and with a baseline of two the chain goes on adapting
+    assert not state.hold and state.trial is None and state.active_bank == state.good_bank == 0
 
 
 def test_three_sigma_rule_on_the_mean():
@@ -183,16 +186,125 @@ def test_three_sigma_rule_on_the_mean():
         (0.0119, 0.0003, Verdict.HOLD),
     ]:
         model = CoefModel()
-        model.judge(0, 0.01, 0.0002)
-        model.judge(0, 0.01, 0.0002)
+        model.judge(0, 0.01, 0.0002, *NOISE_ONLY)
+        model.judge(0, 0.01, 0.0002, *NOISE_ONLY)
         trial(model)
-        assert model.judge(0, trial_nmse, sigma) == verdict, (trial_nmse, sigma)
+        assert model.judge(0, trial_nmse, sigma, *NOISE_ONLY) == verdict, (trial_nmse, sigma)
+
+
+def test_capture_variance_rounds_each_step():
+    rng = np.random.default_rng(9)
+    for length, scale in ((2048, 1.0), (4096, 0.5), (8192, 0.25)):
+        for _ in range(300):
+            x = single(float(rng.uniform(1e-4, 0.1)))
+            sigma = single(float(rng.uniform(0.0, 1e-3)))
+            c = single(float(rng.uniform(0.0, 0.5)))
+            q = single(x * c)
+            w = single(q * scale)
+            expected = single(single(q * w) + single(sigma * sigma))
+            assert coef.capture_variance(x, sigma, length, c) == np.float32(expected)
+
+
+def test_scatter_reset_value_is_the_register_reset():
+    assert coef.bits(coef.SCATTER_RESET) == 0x3E4CCCCD
+
+
+def test_scatter_term_widens_the_three_sigma_rule():
+    # B = 0.01 from two captures at sigma 0, so VB = 2e-6 * s with c = 0.2. A trial capture of
+    # 0.0133 (d * d = 5e-7) holds at either length, where c = 0 rolls it back. 0.02 (d * d =
+    # 5.5e-5) is rolled back at 8,192 (9 * var = 4.3e-5) and held at 2,048 (1.7e-4). A better
+    # capture takes its scatter at the level B: 0.005 (d * d = 5.8e-5) holds at 2,048, where
+    # 9 * var = 6.5e-5, and 0.003 (9.2e-5) is accepted.
+    for trial_nmse, length, c, verdict in [
+        (0.0133, 2048, 0.0, Verdict.ROLLBACK),
+        (0.0133, 2048, 0.2, Verdict.HOLD),
+        (0.0133, 8192, 0.2, Verdict.HOLD),
+        (0.02, 8192, 0.2, Verdict.ROLLBACK),
+        (0.02, 2048, 0.2, Verdict.HOLD),
+        (0.003, 2048, 0.2, Verdict.SOLVE),
+        (0.005, 2048, 0.2, Verdict.HOLD),
+    ]:
+        model = CoefModel()
+        model.judge(0, 0.01, 0.0, length, c)
+        model.judge(0, 0.01, 0.0, length, c)
+        trial(model)
+        assert model.judge(0, trial_nmse, 0.0, length, c) == verdict, (trial_nmse, length, c)
+
+
+def test_baseline_grows_only_while_no_trial_is_on_air():
+    model = CoefModel()
+    state = model.chains[0]
+    values = [0.01, 0.011, 0.0105, 0.0098, 0.0102, 0.0107, 0.0099, 0.0101, 0.0103, 0.0104]
+    assert model.judge(0, values[0], 0.0001, 4096, 0.2) == Verdict.MEASURE
+    for x in values[1:]:
+        assert model.judge(0, x, 0.0001, 4096, 0.2) == Verdict.SOLVE
+    assert state.baseline.count == coef.MAX_BASELINE
+
+    # S and V by the standard library: the level of a capture is max(x, B) once B exists
+    def v(level):
+        q = single(level * single(0.2))
+        return single(single(q * single(q * 0.5)) + single(0.0001 * 0.0001))
+
+    total = single(values[0] + values[1])
+    variance = single(v(values[0]) + v(values[1]))
+    for k, x in enumerate(values[2 : coef.MAX_BASELINE], start=2):
+        mean = single(total * single(1.0 / k))
+        total = single(total + x)
+        variance = single(variance + v(max(x, mean)))
+    assert state.baseline.total == np.float32(total) and state.baseline.variance_total == np.float32(variance)
+
+    trial(model)
+    assert model.judge(0, 0.0104, 0.0001, 4096, 0.2) == Verdict.HOLD
+    assert state.baseline.count == coef.MAX_BASELINE and state.trial.count == 1
+
+
+def test_capture_that_disagrees_with_the_baseline_starts_over():
+    model = CoefModel()
+    state = model.chains[0]
+    baseline(model, sigma=0.0001)
+    # B = 0.0105 with c = 0: e * e = 2.5e-5 against 9 * (1e-8 + 5e-9)
+    assert model.judge(0, 0.0155, 0.0001, *NOISE_ONLY) == Verdict.MEASURE
+    assert state.baseline is None and state.measurement == np.float32(0.0155)
+    assert model.judge(0, 0.016, 0.0001, *NOISE_ONLY) == Verdict.SOLVE
+    assert state.baseline.count == 2
+
+
+def test_hold_needs_a_full_baseline():
+    model = CoefModel()
+    state = model.chains[0]
+    assert model.judge(0, 0.01, 0.002, *NOISE_ONLY) == Verdict.MEASURE
+    for _ in range(coef.MAX_BASELINE - 1):
+        assert model.judge(0, 0.01, 0.002, *NOISE_ONLY) == Verdict.SOLVE
+    assert state.baseline.count == coef.MAX_BASELINE
+    trial(model)
+    for _ in range(coef.MAX_TRIAL):
+        assert model.judge(0, 0.0105, 0.005, *NOISE_ONLY) == Verdict.HOLD
+    assert state.hold and state.trial is None and state.active_bank == state.good_bank == 0
+
+
+def test_pa_fault_clears_the_baseline():
+    model = CoefModel()
+    baseline(model)
+    trial(model)
+    model.pa_fault(0)
+    state = model.chains[0]
+    assert state.baseline is None and state.measurement is None and state.trial is None
+
+
+def test_baseline_takes_the_captures_after_a_rollback():
+    model = CoefModel()
+    baseline(model)
+    trial(model)
+    assert model.judge(0, 0.1, 0.0005, *NOISE_ONLY) == Verdict.ROLLBACK
+    model.end(0, End.REJECT, Cause.ROLLBACK)
+    assert model.judge(0, 0.0102, 0.0005, *NOISE_ONLY) == Verdict.SOLVE
+    assert model.chains[0].baseline.count == 3
 
 
 def test_non_finite_capture_is_rejected():
     model = CoefModel()
-    assert model.judge(0, np.nan, 0.001) == Verdict.CAPTURE
-    assert model.judge(0, 0.01, np.inf) == Verdict.CAPTURE
+    assert model.judge(0, np.nan, 0.001, *NOISE_ONLY) == Verdict.CAPTURE
+    assert model.judge(0, 0.01, np.inf, *NOISE_ONLY) == Verdict.CAPTURE
     assert model.chains[0].measurement is None
 
 
@@ -232,7 +344,7 @@ def test_transmit_change_clears_baseline_and_rolls_back():
     state = model.chains[0]
     assert state.baseline is None and state.measurement is None and state.trial is None
     assert state.active_bank == 0
-    assert model.judge(0, 0.01, 0.001) == Verdict.MEASURE
+    assert model.judge(0, 0.01, 0.001, *NOISE_ONLY) == Verdict.MEASURE
 
 
 def test_update_uses_the_set_active_during_the_capture():
@@ -243,7 +355,7 @@ def test_update_uses_the_set_active_during_the_capture():
     first, _ = model.update(0, delta, 128, ORDERS)
     assert first[1, 1] == np.float32(0.25)
     model.end(0, End.UPDATE)
-    assert model.judge(0, 0.001, 0.0001) == Verdict.SOLVE
+    assert model.judge(0, 0.001, 0.0001, *NOISE_ONLY) == Verdict.SOLVE
     second, lut = model.update(0, delta, 64, ORDERS)
     assert second[1, 1] == np.float32(0.375)
     assert model.chains[0].active_bank == 0

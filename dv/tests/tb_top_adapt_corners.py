@@ -50,7 +50,7 @@ class JudgeReplay:
         return self.model.chains[0]
 
     def measured(self, nmse, solve_end=(End.UPDATE, Cause.NONE)):
-        verdict = self.model.judge(0, nmse, 0.0)
+        verdict = self.model.judge(0, nmse, 0.0, CAPTURE_SAMPLES, coef.SCATTER_RESET)
         if verdict == Verdict.MEASURE:
             end = (End.MEASURE, Cause.NONE)
         elif verdict == Verdict.HOLD:

@@ -233,7 +233,7 @@ class AdaptBench:
         model = coef.CoefModel()
         expected = []
         for result in results:
-            verdict = model.judge(0, result.nmse, 0.0)
+            verdict = model.judge(0, result.nmse, 0.0, 2048, coef.SCATTER_RESET)
             if verdict == coef.Verdict.MEASURE:
                 end = (End.MEASURE, Cause.NONE)
             elif verdict == coef.Verdict.HOLD:

@@ -460,7 +460,7 @@ def check_cross_job(records, log, layout=None):
         expected = check_alignment(job, case.LAG_RANGE, case.CONF_THRESHOLD, label)
         expect(expected.cause == align.CAUSE_NONE, f"{label}: the model rejects the capture with cause {expected.cause}")
         nmse = check_nmse(record["nmse"], record["gain"], expected, label)
-        verdict = manager.judge(0, np.float32(record["nmse"]), np.float32(0.0))
+        verdict = manager.judge(0, np.float32(record["nmse"]), np.float32(0.0), CAPTURE_SAMPLES, coef.SCATTER_RESET)
         ended = f"{record['end'].name} {record['cause'].name}"
         log(f"{label}: ended {ended}; model NMSE {nmse.nmse:.6e}, verdict {verdict.name}")
         if verdict == Verdict.MEASURE:

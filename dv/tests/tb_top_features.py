@@ -24,7 +24,7 @@ from tb_capture import (
     fast_axi,
 )
 from tb_top_adapt_env import AdaptBench
-from tb_top_adapt_model import AlignProbe, check_alignment, check_nmse, job_gain
+from tb_top_adapt_model import CAPTURE_SAMPLES, AlignProbe, check_alignment, check_nmse, job_gain
 from tb_top_cfr import check_cfr_counters, import_pulse, model_chain_cfr, nr_streams, play
 
 TARGET_PULSE = 0
@@ -224,7 +224,7 @@ async def coefficient_import_seeds_update(dut):
         expected = check_alignment(record["jobs"][0], adapt_case.LAG_RANGE, adapt_case.CONF_THRESHOLD, label)
         expect(expected.cause == align.CAUSE_NONE, f"{label}: the model rejects the capture ({expected.cause})")
         check_nmse(record["nmse"], record["gain"], expected, label)
-        verdict = manager.judge(0, np.float32(record["nmse"]), np.float32(0.0))
+        verdict = manager.judge(0, np.float32(record["nmse"]), np.float32(0.0), CAPTURE_SAMPLES, coef.SCATTER_RESET)
         if verdict == Verdict.MEASURE:
             expect(record["end"] == End.MEASURE, f"{label} ended {record['end'].name}, the model measures")
             manager.end(0, End.MEASURE)

@@ -123,6 +123,7 @@ package mtp_cfg_reg_pkg;
   localparam word_idx_t WordArbBudget3 = 6'h24;
   localparam word_idx_t WordArbWeight = 6'h25;
   localparam word_idx_t WordAdaptCoefIm = 6'h30;
+  localparam word_idx_t WordAdaptJudgeScatter = 6'h31;
 
   // Interrupt sources
   localparam int unsigned IrqUnderflow = 0;
@@ -158,6 +159,7 @@ package mtp_cfg_reg_pkg;
   localparam logic [ArbWindowW-1:0] ArbWindowReset = 13'd4096;
   localparam logic [ArbBudgetW-1:0] ArbBudgetReset = 13'd4096;
   localparam logic [ArbWeightW-1:0] ArbWeightReset = 4'd1;
+  localparam logic [31:0] JudgeScatterReset = 32'h3e4c_cccd;
 
   function automatic mtp_chain_cfg_t chain_reset();
     mtp_chain_cfg_t chain;
@@ -172,6 +174,7 @@ package mtp_cfg_reg_pkg;
     mtp_cfg_t cfg;
     cfg = '0;
     for (int unsigned ch = 0; ch < MaxChains; ch++) cfg.chain[ch] = chain_reset();
+    cfg.adapt.judge_scatter = JudgeScatterReset;
     cfg.arb.window = ArbWindowReset;
     for (int unsigned r = 0; r < CapRequesters; r++) begin
       cfg.arb.budget[r] = ArbBudgetReset;
@@ -338,8 +341,8 @@ package mtp_cfg_reg_pkg;
     case (word)
       WordObsSettle, WordObsCapLen, WordObsFlatLen, WordObsSatLimit, WordObsDropLimit,
           WordObsRatio, WordObsDc, WordAdaptLagRange, WordAdaptConfThreshold,
-          WordAdaptPivotThreshold, WordAdaptLambda, WordAdaptNoisePower, WordArbWindow,
-          WordArbWeight:
+          WordAdaptPivotThreshold, WordAdaptLambda, WordAdaptNoisePower, WordAdaptJudgeScatter,
+          WordArbWindow, WordArbWeight:
       return 1'b1;
       default: return (word >= WordArbBudget0) && (word <= WordArbBudget3);
     endcase
@@ -368,6 +371,7 @@ package mtp_cfg_reg_pkg;
       WordAdaptPivotThreshold: value = cfg.adapt.pivot_threshold;
       WordAdaptLambda: value = cfg.adapt.lambda;
       WordAdaptNoisePower: value = cfg.adapt.noise_power;
+      WordAdaptJudgeScatter: value = cfg.adapt.judge_scatter;
       WordArbWindow: value[ArbWindowW-1:0] = cfg.arb.window;
       WordArbWeight: begin
         for (int unsigned r = 0; r < CapRequesters; r++) value[8*r+:ArbWeightW] = cfg.arb.weight[r];
@@ -398,6 +402,7 @@ package mtp_cfg_reg_pkg;
       WordAdaptPivotThreshold: cfg.adapt.pivot_threshold = data;
       WordAdaptLambda: cfg.adapt.lambda = data;
       WordAdaptNoisePower: cfg.adapt.noise_power = data;
+      WordAdaptJudgeScatter: cfg.adapt.judge_scatter = data;
       WordArbWindow: cfg.arb.window = data[ArbWindowW-1:0];
       WordArbWeight: begin
         for (int unsigned r = 0; r < CapRequesters; r++) cfg.arb.weight[r] = data[8*r+:ArbWeightW];

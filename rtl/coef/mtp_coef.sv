@@ -20,6 +20,7 @@ module mtp_coef
     input logic           [NumChains-1:0]      tx_change,
     input logic           [NumChains-1:0]      pa_fault,
     input logic           [NumChains-1:0]      unfreeze,
+    input mtp_fp_t                             judge_scatter,
 
     input  logic     job_valid,
     output logic     job_ready,
@@ -81,7 +82,7 @@ module mtp_coef
     output mtp_coef_status_t [NumChains-1:0] status
 );
 
-  localparam int unsigned TagW = 8;
+  localparam int unsigned TagW = 9;
 
   if (NumChains < 1 || NumChains > MaxChains) begin : g_bad_chains
     $error("mtp_coef: NumChains must be 1 to MaxChains");
@@ -146,6 +147,8 @@ module mtp_coef
   logic judge_abort;
   mtp_fp_t judge_x;
   mtp_fp_t judge_sigma;
+  logic [CapLenW-1:0] judge_cap_len;
+  logic judge_baseline;
   mtp_fp_t judge_base_sum;
   mtp_fp_t judge_base_var;
   logic [3:0] judge_base_count;
@@ -156,14 +159,18 @@ module mtp_coef
   mtp_fp_t judge_meas_var;
   logic judge_busy;
   logic judge_done;
-  mtp_fp_t judge_sigma_sq;
+  mtp_fp_t judge_variance;
   mtp_fp_t judge_new_trial_sum;
   mtp_fp_t judge_new_trial_var;
   mtp_fp_t judge_trial_mean;
   mtp_fp_t judge_form_sum;
   mtp_fp_t judge_form_var;
   mtp_fp_t judge_form_mean;
+  mtp_fp_t judge_grow_sum;
+  mtp_fp_t judge_grow_var;
+  mtp_fp_t judge_grow_mean;
   logic judge_form_ok;
+  logic judge_disagree;
   logic judge_worse;
   logic judge_better;
   logic damp_start;
@@ -223,6 +230,8 @@ module mtp_coef
       .judge_abort        (judge_abort),
       .judge_x            (judge_x),
       .judge_sigma        (judge_sigma),
+      .judge_cap_len      (judge_cap_len),
+      .judge_baseline     (judge_baseline),
       .judge_base_sum     (judge_base_sum),
       .judge_base_var     (judge_base_var),
       .judge_base_count   (judge_base_count),
@@ -232,14 +241,18 @@ module mtp_coef
       .judge_meas_x       (judge_meas_x),
       .judge_meas_var     (judge_meas_var),
       .judge_done         (judge_done),
-      .judge_sigma_sq     (judge_sigma_sq),
+      .judge_variance     (judge_variance),
       .judge_new_trial_sum(judge_new_trial_sum),
       .judge_new_trial_var(judge_new_trial_var),
       .judge_trial_mean   (judge_trial_mean),
       .judge_form_sum     (judge_form_sum),
       .judge_form_var     (judge_form_var),
       .judge_form_mean    (judge_form_mean),
+      .judge_grow_sum     (judge_grow_sum),
+      .judge_grow_var     (judge_grow_var),
+      .judge_grow_mean    (judge_grow_mean),
       .judge_form_ok      (judge_form_ok),
+      .judge_disagree     (judge_disagree),
       .judge_worse        (judge_worse),
       .judge_better       (judge_better),
       .damp_start         (damp_start),
@@ -333,6 +346,9 @@ module mtp_coef
       .abort        (judge_abort),
       .x            (judge_x),
       .sigma        (judge_sigma),
+      .scatter      (judge_scatter),
+      .cap_len      (judge_cap_len),
+      .baseline     (judge_baseline),
       .base_sum     (judge_base_sum),
       .base_var     (judge_base_var),
       .base_count   (judge_base_count),
@@ -351,14 +367,18 @@ module mtp_coef
       .res_value    (res_value),
       .busy         (judge_busy),
       .done         (judge_done),
-      .sigma_sq     (judge_sigma_sq),
+      .variance     (judge_variance),
       .new_trial_sum(judge_new_trial_sum),
       .new_trial_var(judge_new_trial_var),
       .trial_mean   (judge_trial_mean),
       .form_sum     (judge_form_sum),
       .form_var     (judge_form_var),
       .form_mean    (judge_form_mean),
+      .grow_sum     (judge_grow_sum),
+      .grow_var     (judge_grow_var),
+      .grow_mean    (judge_grow_mean),
       .form_ok      (judge_form_ok),
+      .disagree     (judge_disagree),
       .worse        (judge_worse),
       .better       (judge_better)
   );

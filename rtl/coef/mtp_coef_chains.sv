@@ -25,17 +25,22 @@ module mtp_coef_chains
     input mtp_fp_t                      nmse,
     input logic                         verdict_measure,
     input logic                         verdict_form,
+    input logic                         verdict_grow,
+    input logic                         verdict_disagree,
     input logic                         verdict_accept,
     input logic                         verdict_hold,
     input logic                         verdict_hold_limit,
     input mtp_fp_t                      judge_x,
-    input mtp_fp_t                      judge_sigma_sq,
+    input mtp_fp_t                      judge_variance,
     input mtp_fp_t                      judge_new_trial_sum,
     input mtp_fp_t                      judge_new_trial_var,
     input mtp_fp_t                      judge_trial_mean,
     input mtp_fp_t                      judge_form_sum,
     input mtp_fp_t                      judge_form_var,
     input mtp_fp_t                      judge_form_mean,
+    input mtp_fp_t                      judge_grow_sum,
+    input mtp_fp_t                      judge_grow_var,
+    input mtp_fp_t                      judge_grow_mean,
     input logic                         swap,
     input logic                         swap_bank,
     input logic                         end_valid,
@@ -67,6 +72,7 @@ module mtp_coef_chains
 );
 
   localparam int unsigned CountW = 4;
+  localparam logic [CountW-1:0] BaseLimit = 4'd8;
   localparam logic [1:0] FreezeRejects = 2'd3;
 
   // State per chain
@@ -143,10 +149,13 @@ module mtp_coef_chains
       end
 
       // Verdicts
-      if (verdict_measure) begin
+      if (verdict_measure || verdict_disagree) begin
         meas_q[chain] <= 1'b1;
         meas_x_q[chain] <= judge_x;
-        meas_var_q[chain] <= judge_sigma_sq;
+        meas_var_q[chain] <= judge_variance;
+      end
+      if (verdict_disagree) begin
+        base_q[chain] <= 1'b0;
       end
       if (verdict_form) begin
         meas_q[chain] <= 1'b0;
@@ -155,6 +164,12 @@ module mtp_coef_chains
         base_var_q[chain] <= judge_form_var;
         base_count_q[chain] <= CountW'(2);
         base_mean_q[chain] <= judge_form_mean;
+      end
+      if (verdict_grow && base_count_q[chain] < BaseLimit) begin
+        base_sum_q[chain]   <= judge_grow_sum;
+        base_var_q[chain]   <= judge_grow_var;
+        base_count_q[chain] <= base_count_q[chain] + CountW'(1);
+        base_mean_q[chain]  <= judge_grow_mean;
       end
       if (verdict_accept) begin
         trial_q[chain] <= 1'b0;
@@ -170,7 +185,8 @@ module mtp_coef_chains
         trial_var_q[chain]   <= judge_new_trial_var;
         trial_count_q[chain] <= trial_count_q[chain] + CountW'(1);
       end
-      if (verdict_hold_limit) begin
+      // The trial is rolled back at its eighth capture, and only a full baseline holds
+      if (verdict_hold_limit && base_count_q[chain] == BaseLimit) begin
         hold_q[chain] <= 1'b1;
       end
 
@@ -225,9 +241,11 @@ module mtp_coef_chains
           trial_q[c] <= 1'b0;
           active_bank_q[c] <= good_bank_q[c];
         end
-        if (tx_change[c]) begin
+        if (pa_fault[c] || tx_change[c]) begin
           base_q[c] <= 1'b0;
           meas_q[c] <= 1'b0;
+        end
+        if (tx_change[c]) begin
           hold_q[c] <= 1'b0;
         end
         if (adapt_enable[c] && !enable_q[c]) begin
@@ -289,7 +307,15 @@ module mtp_coef_chains
   // Assertions
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {verdict_measure, verdict_form, verdict_accept, verdict_hold, verdict_hold_limit}
+      {
+        verdict_measure,
+        verdict_form,
+        verdict_grow,
+        verdict_disagree,
+        verdict_accept,
+        verdict_hold,
+        verdict_hold_limit
+      }
   ))
   else $error("mtp_coef_chains: two verdicts in one clock");
 
@@ -300,6 +326,10 @@ module mtp_coef_chains
     assert property (@(posedge clk) disable iff (!rst_n) frozen_q[c] && !unfreeze[c]
         |-> active_bank_q[c] == good_bank_q[c] && !trial_q[c])
     else $error("mtp_coef_chains: frozen chain with a trial on air");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        base_count_q[c] <= BaseLimit && trial_count_q[c] < BaseLimit)
+    else $error("mtp_coef_chains: set past eight captures");
   end
 `endif
 

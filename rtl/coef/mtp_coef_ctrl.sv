@@ -56,29 +56,35 @@ module mtp_coef_ctrl
     output logic              adapt_abort,
 
     // Judge
-    output logic          judge_start,
-    output logic          judge_abort,
-    output mtp_fp_t       judge_x,
-    output mtp_fp_t       judge_sigma,
-    output mtp_fp_t       judge_base_sum,
-    output mtp_fp_t       judge_base_var,
-    output logic    [3:0] judge_base_count,
-    output mtp_fp_t       judge_trial_sum,
-    output mtp_fp_t       judge_trial_var,
-    output logic    [3:0] judge_trial_count,
-    output mtp_fp_t       judge_meas_x,
-    output mtp_fp_t       judge_meas_var,
-    input  logic          judge_done,
-    input  mtp_fp_t       judge_sigma_sq,
-    input  mtp_fp_t       judge_new_trial_sum,
-    input  mtp_fp_t       judge_new_trial_var,
-    input  mtp_fp_t       judge_trial_mean,
-    input  mtp_fp_t       judge_form_sum,
-    input  mtp_fp_t       judge_form_var,
-    input  mtp_fp_t       judge_form_mean,
-    input  logic          judge_form_ok,
-    input  logic          judge_worse,
-    input  logic          judge_better,
+    output logic                  judge_start,
+    output logic                  judge_abort,
+    output mtp_fp_t               judge_x,
+    output mtp_fp_t               judge_sigma,
+    output logic    [CapLenW-1:0] judge_cap_len,
+    output logic                  judge_baseline,
+    output mtp_fp_t               judge_base_sum,
+    output mtp_fp_t               judge_base_var,
+    output logic    [        3:0] judge_base_count,
+    output mtp_fp_t               judge_trial_sum,
+    output mtp_fp_t               judge_trial_var,
+    output logic    [        3:0] judge_trial_count,
+    output mtp_fp_t               judge_meas_x,
+    output mtp_fp_t               judge_meas_var,
+    input  logic                  judge_done,
+    input  mtp_fp_t               judge_variance,
+    input  mtp_fp_t               judge_new_trial_sum,
+    input  mtp_fp_t               judge_new_trial_var,
+    input  mtp_fp_t               judge_trial_mean,
+    input  mtp_fp_t               judge_form_sum,
+    input  mtp_fp_t               judge_form_var,
+    input  mtp_fp_t               judge_form_mean,
+    input  mtp_fp_t               judge_grow_sum,
+    input  mtp_fp_t               judge_grow_var,
+    input  mtp_fp_t               judge_grow_mean,
+    input  logic                  judge_form_ok,
+    input  logic                  judge_disagree,
+    input  logic                  judge_worse,
+    input  logic                  judge_better,
 
     // Damping and LUT conversion
     output logic                               damp_start,
@@ -208,6 +214,8 @@ module mtp_coef_ctrl
   assign judge_abort = state_q == JobJudge && abort_now;
   assign judge_x = nmse_result.nmse;
   assign judge_sigma = nmse_result.sigma;
+  assign judge_cap_len = job_q.cap_len;
+  assign judge_baseline = chain_baseline;
 
   assign damp_mu = mu_cfg[chain];
   assign damp_stop = state_q == JobDampDrain || (abort_now && state_q == JobSolveWait);
@@ -221,7 +229,8 @@ module mtp_coef_ctrl
   typedef enum logic [2:0] {
     VerdictMeasure,
     VerdictForm,
-    VerdictSolve,
+    VerdictGrow,
+    VerdictDisagree,
     VerdictAccept,
     VerdictRollback,
     VerdictHold,
@@ -234,7 +243,7 @@ module mtp_coef_ctrl
     if (!chain_baseline) begin
       verdict = (chain_measured && judge_form_ok) ? VerdictForm : VerdictMeasure;
     end else if (!chain_trial) begin
-      verdict = VerdictSolve;
+      verdict = judge_disagree ? VerdictDisagree : VerdictGrow;
     end else if (judge_worse) begin
       verdict = VerdictRollback;
     end else if (judge_better) begin
@@ -343,7 +352,7 @@ module mtp_coef_ctrl
           finish = 1'b1;
         end else if (judge_done) begin
           case (verdict)
-            VerdictMeasure: begin
+            VerdictMeasure, VerdictDisagree: begin
               finish = 1'b1;
               finish_end = EndMeasure;
             end
@@ -507,17 +516,22 @@ module mtp_coef_ctrl
       .nmse               (nmse_result.nmse),
       .verdict_measure    (verdict_valid && verdict == VerdictMeasure),
       .verdict_form       (verdict_valid && verdict == VerdictForm),
+      .verdict_grow       (verdict_valid && verdict == VerdictGrow),
+      .verdict_disagree   (verdict_valid && verdict == VerdictDisagree),
       .verdict_accept     (verdict_valid && verdict == VerdictAccept),
       .verdict_hold       (verdict_valid && verdict == VerdictHold),
       .verdict_hold_limit (verdict_valid && verdict == VerdictHoldLimit),
       .judge_x            (judge_x_q),
-      .judge_sigma_sq     (judge_sigma_sq),
+      .judge_variance     (judge_variance),
       .judge_new_trial_sum(judge_new_trial_sum),
       .judge_new_trial_var(judge_new_trial_var),
       .judge_trial_mean   (judge_trial_mean),
       .judge_form_sum     (judge_form_sum),
       .judge_form_var     (judge_form_var),
       .judge_form_mean    (judge_form_mean),
+      .judge_grow_sum     (judge_grow_sum),
+      .judge_grow_var     (judge_grow_var),
+      .judge_grow_mean    (judge_grow_mean),
       .swap               (swap),
       .swap_bank          (lut_bank),
       .end_valid          (state_q == JobEnd),

@@ -171,6 +171,7 @@ package mtp_pkg;
     logic [31:0] pivot_threshold;
     logic [31:0] lambda;
     logic [31:0] noise_power;
+    logic [31:0] judge_scatter;
   } mtp_adapt_cfg_t;
 
   typedef struct packed {

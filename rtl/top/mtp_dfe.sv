@@ -664,6 +664,7 @@ module mtp_dfe
       .tx_change         (tx_change),
       .pa_fault          (pa_fault_latched),
       .unfreeze          (unfreeze),
+      .judge_scatter     (cfg.adapt.judge_scatter),
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job               (job),

@@ -10,7 +10,7 @@ prep -top mtp_fv_coef_jobs
 flatten
 # Data the properties never read is left free, and so is the store's init flag, which only
 # gates acceptance
-cutpoint w:u_coef.store_ready w:u_coef.res_value w:u_coef.eng_rd_data w:u_coef.judge_worse w:u_coef.judge_better w:u_coef.judge_form_ok
+cutpoint w:u_coef.store_ready w:u_coef.res_value w:u_coef.eng_rd_data w:u_coef.judge_worse w:u_coef.judge_better w:u_coef.judge_form_ok w:u_coef.judge_disagree
 prep -top mtp_fv_coef_jobs
 opt -full
 opt_clean -purge

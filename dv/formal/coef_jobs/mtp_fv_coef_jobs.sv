@@ -20,6 +20,7 @@ module mtp_fv_coef_jobs
     input logic           [NumChains-1:0]      tx_change,
     input logic           [NumChains-1:0]      pa_fault,
     input logic           [NumChains-1:0]      unfreeze,
+    input mtp_fp_t                             judge_scatter,
 
     input logic     job_valid,
     input mtp_job_t job,
@@ -111,6 +112,7 @@ module mtp_fv_coef_jobs
       .tx_change         (tx_change),
       .pa_fault          (pa_fault),
       .unfreeze          (unfreeze),
+      .judge_scatter     (judge_scatter),
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job               (job),

@@ -18,6 +18,7 @@ module mtp_fv_lut_banks
     input mtp_basis_cfg_t [NumChains-1:0]      basis,
     input logic           [NumChains-1:0]      pa_fault,
     input logic           [NumChains-1:0]      unfreeze,
+    input mtp_fp_t                             judge_scatter,
     input mtp_tx_sample_t [NumChains-1:0]      composite_in,
 
     input logic     job_valid,
@@ -129,6 +130,7 @@ module mtp_fv_lut_banks
       .tx_change         (tx_change_q),
       .pa_fault          (pa_fault),
       .unfreeze          (unfreeze),
+      .judge_scatter     (judge_scatter),
       .job_valid         (job_valid),
       .job_ready         (),
       .job               (job),

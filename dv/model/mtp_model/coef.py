@@ -10,6 +10,7 @@ BRANCHES = 8
 MEMORY_BRANCHES = 4
 LUT_ENTRIES = 64
 MAX_TRIAL = 8
+MAX_BASELINE = 8
 REJECT_LIMIT = 3
 SMALLEST_NORMAL = 2.0**-126
 QUIET_NAN = 0x7FC00000
@@ -88,6 +89,8 @@ def from_bits(word):
 MEAN_LIMIT = np.float32(1.2589254)
 VARIANCE_WEIGHT = np.float32(1.5848932)
 NINE = np.float32(9.0)
+SCATTER_RESET = np.float32(0.2)
+LENGTH_SCALE = {2048: np.float32(1.0), 4096: np.float32(0.5), 8192: np.float32(0.25)}
 
 
 def inverse(count):
@@ -144,6 +147,13 @@ def lut_from_coefs(coefs, orders):
 
 # Judging
 
+def capture_variance(level, sigma, length, scatter):
+    """v = q * w + sigma * sigma with q = m * c and w = q * s, for a capture of length samples at level m."""
+    q = fmul(level, scatter)
+    w = fmul(q, LENGTH_SCALE[int(length)])
+    return fadd(fmul(q, w), fmul(sigma, sigma))[()]
+
+
 @dataclass
 class Measurement:
     """Running set of corrected NMSE captures: S, V and the count k."""
@@ -152,9 +162,9 @@ class Measurement:
     variance_total: np.float32 = np.float32(0.0)
     count: int = 0
 
-    def add(self, nmse, sigma):
+    def take(self, nmse, variance):
         self.total = fadd(self.total, nmse)[()]
-        self.variance_total = fadd(self.variance_total, fmul(sigma, sigma))[()]
+        self.variance_total = fadd(self.variance_total, variance)[()]
         self.count += 1
 
     def mean(self):
@@ -173,7 +183,7 @@ class ChainState:
     good_bank: int = 0
     baseline: Measurement = None
     measurement: np.float32 = None
-    measurement_sigma: np.float32 = None
+    measurement_variance: np.float32 = None
     trial: Measurement = None
     rejects: int = 0
     frozen: bool = False
@@ -189,6 +199,13 @@ class ChainState:
     @property
     def active(self):
         return self.trial_coefs if self.trial is not None else self.good
+
+    def variance_of(self, nmse, sigma, length, scatter):
+        """v of a capture, with its level at the baseline mean or above once there is a baseline."""
+        level = np.float32(nmse)
+        if self.baseline is not None:
+            level = max(level, self.baseline.mean())
+        return capture_variance(level, np.float32(sigma), length, np.float32(scatter))
 
 
 class Verdict(IntEnum):
@@ -227,6 +244,8 @@ class CoefModel:
 
     def pa_fault(self, chain):
         self.rollback(chain)
+        state = self.chains[chain]
+        state.baseline = state.measurement = None
 
     def unfreeze(self, chain):
         state = self.chains[chain]
@@ -238,31 +257,45 @@ class CoefModel:
 
     # Job steps
 
-    def judge(self, chain, nmse, sigma):
-        """Step 3: returns the verdict, after the state change the specification gives."""
+    def judge(self, chain, nmse, sigma, length, scatter):
+        """Step 3 for a capture of length samples and ADAPT_JUDGE_SCATTER = scatter.
+
+        Returns the verdict, after the state change the specification gives."""
         state = self.chains[chain]
         nmse = np.float32(nmse)
         sigma = np.float32(sigma)
+        scatter = np.float32(scatter)
         if not (np.isfinite(nmse) and np.isfinite(sigma)):
             return Verdict.CAPTURE
+        variance = state.variance_of(nmse, sigma, length, scatter)
         if state.baseline is None:
             if state.measurement is None:
                 state.measurement = nmse
-                state.measurement_sigma = sigma
+                state.measurement_variance = variance
                 return Verdict.MEASURE
             first = state.measurement
             if nmse <= fmul(MEAN_LIMIT, first) and first <= fmul(MEAN_LIMIT, nmse):
                 state.baseline = Measurement()
-                state.baseline.add(first, state.measurement_sigma)
-                state.baseline.add(nmse, sigma)
+                state.baseline.take(first, state.measurement_variance)
+                state.baseline.take(nmse, variance)
                 state.measurement = None
                 return Verdict.SOLVE
             state.measurement = nmse
-            state.measurement_sigma = sigma
+            state.measurement_variance = variance
             return Verdict.MEASURE
         if state.trial is None:
+            base_mean = state.baseline.mean()
+            one = capture_variance(base_mean, sigma, length, scatter)
+            error = fsub(nmse, base_mean)
+            if fmul(error, error) > fmul(fadd(one, state.baseline.variance()), NINE):
+                state.baseline = None
+                state.measurement = nmse
+                state.measurement_variance = variance
+                return Verdict.MEASURE
+            if state.baseline.count < MAX_BASELINE:
+                state.baseline.take(nmse, variance)
             return Verdict.SOLVE
-        state.trial.add(nmse, sigma)
+        state.trial.take(nmse, variance)
         trial_mean = state.trial.mean()
         base_mean = state.baseline.mean()
         limit = fmul(MEAN_LIMIT, base_mean)
@@ -280,7 +313,7 @@ class CoefModel:
             return Verdict.SOLVE
         if state.trial.count >= MAX_TRIAL:
             self.rollback(chain)
-            state.hold = True
+            state.hold = state.baseline.count >= MAX_BASELINE
         return Verdict.HOLD
 
     def update(self, chain, delta, mu, orders):

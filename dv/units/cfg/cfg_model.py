@@ -279,6 +279,7 @@ class CfgModel:
         p.put(32, g("ADAPT_PIVOT_THRESHOLD", "THRESHOLD"))
         p.put(32, g("ADAPT_LAMBDA", "LAMBDA"))
         p.put(32, g("ADAPT_NOISE_POWER", "POWER"))
+        p.put(32, g("ADAPT_JUDGE_SCATTER", "SCATTER"))
         p.put(13, g("ARB_WINDOW", "WINDOW"))
         for req in reversed(range(4)):
             p.put(13, g(f"ARB_BUDGET{req}", "BUDGET"))

@@ -10,6 +10,10 @@ TWO_DB = F32(1.5848932)
 NINE = F32(9.0)
 MAX_COEFS = 24
 TRIAL_LIMIT = 8
+BASELINE_LIMIT = 8
+SCATTER = F32(0.2)
+# s of the variance term for cap_len 0, 1 and 2 or 3
+LENGTH_SCALE = (F32(1.0), F32(0.5), F32(0.25), F32(0.25))
 FREEZE_REJECTS = 3
 BRANCHES = 8
 MEM_BRANCHES = 4
@@ -61,6 +65,12 @@ def inverse_sq(k):
     return fmul(inv, inv)
 
 
+def capture_variance(level, sigma, cap_len, scatter):
+    q = fmul(level, scatter)
+    w = fmul(q, LENGTH_SCALE[cap_len])
+    return fadd(fmul(q, w), fmul(sigma, sigma))
+
+
 def f2i16(value):
     value = float(value)
     if math.isnan(value):
@@ -78,7 +88,7 @@ class Chain:
         self.base = None  # (S, V, k)
         self.base_mean = F32(0)
         self.trial = None  # (S, V, k) while an update is on air
-        self.meas = None  # (x, sigma^2)
+        self.meas = None  # (x, v)
         self.active_bank = bank
         self.good_bank = bank
         self.good = [(F32(1.0), F32(0.0))] + [(F32(0.0), F32(0.0))] * (MAX_COEFS - 1)
@@ -110,39 +120,57 @@ class Chain:
         self.meas = None
         self.hold = False
 
+    def pa_fault(self):
+        self.rollback()
+        self.base = None
+        self.meas = None
+
     def unfreeze(self):
         self.frozen = False
         self.rejects = 0
 
-    def judge(self, x, sigma):
+    def judge(self, x, sigma, cap_len, scatter):
         """Step 3. Returns (end, cause, rollback) when the job ends here, or None to go on."""
         x = F32(x)
         sigma = F32(sigma)
+        scatter = F32(scatter)
         if not (np.isfinite(x) and np.isfinite(sigma)):
             return END_REJECT, CAUSE_CAPTURE, True
-        sigma_sq = fmul(sigma, sigma)
         if self.base is None:
+            v = capture_variance(x, sigma, cap_len, scatter)
             if self.meas is None:
-                self.meas = (x, sigma_sq)
+                self.meas = (x, v)
                 return END_MEASURE, CAUSE_NONE, False
             x1, v1 = self.meas
             if x <= fmul(ONE_DB, x1) and x1 <= fmul(ONE_DB, x):
                 s = fadd(x1, x)
-                self.base = (s, fadd(v1, sigma_sq), 2)
+                self.base = (s, fadd(v1, v), 2)
                 self.base_mean = fmul(s, inverse(2))
                 self.meas = None
                 return None
-            self.meas = (x, sigma_sq)
+            self.meas = (x, v)
             return END_MEASURE, CAUSE_NONE, False
+        bs, bv, bk = self.base
+        mean_b = fmul(bs, inverse(bk))
+        var_b = fmul(bv, inverse_sq(bk))
+        v = capture_variance(max(x, mean_b), sigma, cap_len, scatter)
         if self.trial is None:
+            # A capture that disagrees with the baseline starts a new one
+            vb = capture_variance(mean_b, sigma, cap_len, scatter)
+            e = fadd(x, -mean_b)
+            if fmul(e, e) > fmul(fadd(vb, var_b), NINE):
+                self.base = None
+                self.meas = (x, v)
+                return END_MEASURE, CAUSE_NONE, False
+            if bk < BASELINE_LIMIT:
+                bs, bv, bk = fadd(x, bs), fadd(v, bv), bk + 1
+                self.base = (bs, bv, bk)
+                self.base_mean = fmul(bs, inverse(bk))
             return None
         ts, tv, tk = self.trial
-        ts, tv, tk = fadd(x, ts), fadd(sigma_sq, tv), tk + 1
-        bs, bv, bk = self.base
+        ts, tv, tk = fadd(x, ts), fadd(v, tv), tk + 1
         mean_t = fmul(ts, inverse(tk))
-        mean_b = fmul(bs, inverse(bk))
         var_t = fmul(tv, inverse_sq(tk))
-        var_b = fmul(bv, inverse_sq(bk))
         limit = fmul(mean_b, ONE_DB)
         spread = fadd(var_t, fmul(var_b, TWO_DB))
         diff = fadd(mean_t, -limit)
@@ -160,7 +188,7 @@ class Chain:
         if tk < TRIAL_LIMIT:
             self.trial = (ts, tv, tk)
             return END_HOLD, CAUSE_NONE, False
-        self.hold = True
+        self.hold = bk >= BASELINE_LIMIT
         return END_HOLD, CAUSE_NONE, True
 
     def end(self, end, cause, rollback):

@@ -1,8 +1,10 @@
 """cocotb tests of mtp_coef with Python responders for alignment, the engine and the LUT port."""
 
 import copy
+import json
 import os
 import random
+from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -77,9 +79,10 @@ class Job:
     """One job as the test scripts it: what the responders answer, and where to abort."""
 
     def __init__(self, chain, slot=0, cap_fail=False, align_cause=0, x=0.01, sigma=0.0005,
-                 solve_cause=0, delta=None, abort=None):
+                 solve_cause=0, delta=None, abort=None, cap_len=1):
         self.chain = chain
         self.slot = slot
+        self.cap_len = cap_len
         self.cap_fail = cap_fail
         self.align_cause = align_cause
         self.x = F32(x)
@@ -116,6 +119,9 @@ class CoefTb:
         self.jobs_sent = []
         self.protocol_errors = []
         self.model = [ref.Chain() for _ in range(CHAINS)]
+        # ADAPT_JUDGE_SCATTER, at its reset value unless a test changes it
+        self.scatter = ref.SCATTER
+        self.has_scatter = hasattr(dut, "judge_scatter")
         self.bursty = False
         self.lut_stall = 0
         self.imports_at_solve = []
@@ -152,8 +158,10 @@ class CoefTb:
         job = self.job_queue[0] if self.job_queue else None
         dut.job_valid.value = int(job is not None)
         dut.job.value = (
-            pack([(2, job.chain), (2, job.slot), (2, 1), (1, 0), (1, job.cap_fail)]) if job else 0
+            pack([(2, job.chain), (2, job.slot), (2, job.cap_len), (1, 0), (1, job.cap_fail)]) if job else 0
         )
+        if self.has_scatter:
+            dut.judge_scatter.value = bits(self.scatter)
 
         def ready():
             return int(rng.random() < 0.6) if self.backpressure else 1
@@ -483,7 +491,7 @@ class CoefTb:
             result = self.predict_abort(job, chain, kind)
         else:
             chain.nmse = job.x
-            verdict = chain.judge(job.x, job.sigma)
+            verdict = chain.judge(job.x, job.sigma, job.cap_len, self.scatter)
             if verdict is not None:
                 result = verdict
             elif job.solve_cause:
@@ -496,7 +504,7 @@ class CoefTb:
             chain.swap(self.expected_coefs)
         chain.end(*result)
         if kind == "pa":
-            chain.rollback()
+            chain.pa_fault()
         elif kind == "tx":
             chain.tx_change()
         elif kind == "off":
@@ -509,7 +517,7 @@ class CoefTb:
         if step in (STEP_JUDGE, STEP_SOLVE, STEP_UPDATE):
             chain.nmse = job.x
         if step in (STEP_SOLVE, STEP_UPDATE):
-            chain.judge(job.x, job.sigma)
+            chain.judge(job.x, job.sigma, job.cap_len, self.scatter)
         return (ref.END_ABORT, ref.CAUSE_NONE, step in (STEP_ALIGN, STEP_NMSE))
 
     def check_lut(self, job, chain):
@@ -621,7 +629,7 @@ async def first_access_after_reset(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def judge_cases(dut):
-    """Measure, baseline, accept, reject with rollback, and eight undecided captures to hold."""
+    """Measure, baseline, accept, reject with rollback, and eight undecided captures to a rollback."""
     tb = await make_tb(dut, 21)
     orders = [3, 2, 0, 0, 2, 0, 0, 0]
     await tb.enable(0, bank=1, orders=orders, mu=96)
@@ -648,16 +656,18 @@ async def judge_cases(dut):
     await tb.check_status()
     assert tb.model[0].rejects == 0
 
-    # Undecided: noisy captures on both sides of the limit hold until the eighth rolls back
+    # Undecided: noisy captures on both sides of the limit until the eighth rolls back. The
+    # baseline has two captures, so the chain goes on adapting rather than holding.
     for n, x in enumerate([0.0066, 0.0064, 0.0058, 0.0060, 0.0067, 0.0059, 0.0065, 0.0061]):
         end = await tb.run_job(Job(0, x=x, sigma=0.004))
         assert end == ref.END_HOLD, f"capture {n} ended {end}"
         await tb.check_status()
-    assert tb.model[0].hold and tb.model[0].trial is None
+    assert not tb.model[0].hold and tb.model[0].trial is None
     await tb.check_store([0])
 
-    # A job of a holding chain (a software request) clears the hold
+    # The next job adds a capture to the baseline and solves
     assert await tb.run_job(Job(0, x=0.0056, sigma=0.0001)) == ref.END_UPDATE
+    assert tb.model[0].base[2] == 3
     await tb.check_status()
 
 
@@ -693,7 +703,7 @@ async def formation_boundary(dut):
         await tb.check_status([1])
 
 
-def judge_edge(chain, sigma, miss, hit, outcome, x=None):
+def judge_edge(chain, sigma, miss, hit, outcome, x=None, cap_len=1, scatter=ref.SCATTER):
     """Adjacent x values either side of the edge where the model's judge turns to outcome.
 
     Positive singles order like their bit patterns, so the edge is found by bisection on
@@ -702,9 +712,9 @@ def judge_edge(chain, sigma, miss, hit, outcome, x=None):
     def hits(word):
         trial = copy.deepcopy(chain)
         if x is None:
-            result = trial.judge(from_bits(word), F32(sigma))
+            result = trial.judge(from_bits(word), F32(sigma), cap_len, scatter)
         else:
-            result = trial.judge(F32(x), from_bits(word))
+            result = trial.judge(F32(x), from_bits(word), cap_len, scatter)
         return (result[0] if result else ref.END_UPDATE) == outcome
 
     miss, hit = bits(F32(miss)), bits(F32(hit))
@@ -725,8 +735,8 @@ async def judge_boundary(dut):
     await tb.enable(0, orders=[2, 0, 0, 0, 0, 0, 0, 0])
     sigma = 0.0002
     for outcome, other, miss, hit in (
-        (ref.END_REJECT, ref.END_HOLD, 0.0125, 0.016),
-        (ref.END_UPDATE, ref.END_HOLD, 0.0125, 0.009),
+        (ref.END_REJECT, ref.END_HOLD, 0.0125, 0.03),
+        (ref.END_UPDATE, ref.END_HOLD, 0.0125, 0.005),
     ):
         for pick in (0, 1):
             await tb.tx_change(0)
@@ -740,12 +750,12 @@ async def judge_boundary(dut):
             await tb.check_status([0])
 
     # The same edge found by sigma, where trial and baseline variances weigh alike
-    x = F32(0.0138)
+    x = F32(0.03)
     for pick in (0, 1):
         await tb.tx_change(0)
         assert await tb.run_job(Job(0, x=0.01, sigma=0.0003)) == ref.END_MEASURE
         assert await tb.run_job(Job(0, x=0.0101, sigma=0.0003)) == ref.END_UPDATE
-        before, after = judge_edge(tb.model[0], None, 0.0004, 0.0001, ref.END_REJECT, x=x)
+        before, after = judge_edge(tb.model[0], None, 0.005, 0.0001, ref.END_REJECT, x=x)
         sigma = after if pick else before
         expected = ref.END_REJECT if pick else ref.END_HOLD
         end = await tb.run_job(Job(0, x=x, sigma=sigma))
@@ -885,13 +895,19 @@ async def abort_while_alignment_drains(dut):
         await tb.check_status([0, 1])
 
 
-@cocotb.test(timeout_time=40, timeout_unit="ms")
+# The judge's schedule issues 31 operations and raises done 73 clocks after its start, so
+# aborts are placed over its whole run.
+JUDGE_RESULTS = 31
+ABORT_OFFSETS = 72
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
 async def judge_abort_then_fast_job(dut):
     """A job whose judge starts right after an aborted judge takes only its own results."""
     tb = await make_tb(dut, 71, backpressure=False)
     tb.fast = True
     stale_runs = 0
-    for after in range(0, 42):
+    for after in range(0, ABORT_OFFSETS):
         await tb.enable(0, orders=[2, 1, 0, 0, 0, 0, 0, 0])
         if not tb.adapt_enable[1]:
             await tb.enable(1, orders=[2, 1, 0, 0, 0, 0, 0, 0])
@@ -920,11 +936,11 @@ async def judge_abort_then_fast_job(dut):
         tb.abort_kind = None
         want_second = tb.predict(second, tb.model[1], 3)
         assert tb.ends == [(0,) + want_first[:2], (1,) + want_second[:2]], f"after {after}: ends {tb.ends}"
-        assert taken == 18, f"after {after}: the second judge took {taken} results, {offered} offered"
+        assert taken == JUDGE_RESULTS, f"after {after}: the second judge took {taken} results, {offered} offered"
         stale_runs += int(offered > taken)
         tb.current = None
         await tb.check_status([0, 1])
-    dut._log.info("stale results reached the next judge in %d of 42 runs", stale_runs)
+    dut._log.info("stale results reached the next judge in %d of %d runs", stale_runs, ABORT_OFFSETS)
     assert stale_runs > 0, "no run left results in the chain for the next judge"
 
 
@@ -993,7 +1009,7 @@ async def commit_change_rolls_back(dut):
     # A PA fault alone also rolls a trial back
     assert tb.model[2].trial is not None
     tb.pa_fault[2] = 1
-    tb.model[2].rollback()
+    tb.model[2].pa_fault()
     await tb.clocks(3)
     await tb.check_status([2])
     tb.pa_fault[2] = 0
@@ -1108,3 +1124,121 @@ async def random_jobs(dut):
     dut._log.info("ends (update, reject, measure, hold, abort, refused): %s", tally)
     assert all(tally[end] for end in (ref.END_UPDATE, ref.END_REJECT, ref.END_MEASURE,
                                       ref.END_ABORT)), tally
+
+
+# Chains of the judge sweep
+
+SWEEP_CHAINS = Path(__file__).resolve().parents[2] / "tests" / "cases" / "judge_sweep_chains.json"
+SWEEP_MAX_JOBS = 48
+
+
+def sweep_violations(data, case, outcome):
+    found = []
+    if outcome not in ("accept", "rollback", "hold"):
+        found.append(outcome)
+    if case in data["no_accept"] and outcome == "accept":
+        found.append("accepted")
+    if case in data["no_rollback"] and outcome == "rollback":
+        found.append("rolled back")
+    return found
+
+
+def chain_status(tb, chain=0):
+    return unpack(int(tb.dut.status.value) >> (STATUS_W * chain), STATUS_LAYOUT)
+
+
+async def sweep_chain(tb, entry):
+    """One chain: the baseline forms and grows to its size, then one trial runs until it is decided.
+
+    The phase of each job and the outcome come from the unit's own status and ends, so the chain
+    follows the unit even after it parts from the reference. Returns the outcome, the ends seen
+    and the first difference from the reference, if any."""
+    await tb.enable(0, orders=IDENTITY_ORDERS)
+    used = {"baseline": 0, "trial": 0}
+    size = 0
+    ends = []
+    differs = None
+    for number in range(1, SWEEP_MAX_JOBS + 1):
+        phase = "trial" if chain_status(tb)["trial"] else "baseline"
+        if used[phase] == len(entry["captures"][phase]):
+            return f"out of {phase} captures", ends, differs
+        capture = entry["captures"][phase][used[phase]]
+        used[phase] += 1
+        job = Job(0, x=capture["x"], sigma=capture["sigma"], cap_len=entry["cap_len"], align_cause=capture["cause"])
+        judged = phase == "baseline" and not capture["cause"]
+        if judged and (size + 1 if size else 2) < entry["baseline_captures"]:
+            # Until the baseline has its size, the solve fails, so no trial goes on air and the
+            # next job adds a capture to the baseline. An unfreeze then clears the reject count.
+            job.solve_cause = ref.CAUSE_PIVOT
+        try:
+            await tb.run_job(job)
+        except AssertionError as error:
+            if differs is None:
+                differs = f"job {number} ({phase} capture {used[phase]}): {str(error).splitlines()[0]}"
+            tb.current = None
+            tb.job_queue = []
+            if not tb.ends:
+                return "stuck", ends, differs
+        seen = list(tb.ends[0][1:])
+        ends.append(seen)
+        if seen == [ref.END_REJECT, ref.CAUSE_PIVOT]:
+            await tb.unfreeze(0)
+        status = chain_status(tb)
+        if judged:
+            size = min(size + 1 if size else 2, ref.BASELINE_LIMIT) if seen[0] != ref.END_MEASURE else 0
+        if not status["baseline"]:
+            size = 0
+        if phase == "trial":
+            if seen == [ref.END_REJECT, ref.CAUSE_ROLLBACK]:
+                return "rollback", ends, differs
+            if seen == [ref.END_UPDATE, ref.CAUSE_NONE]:
+                return "accept", ends, differs
+            if seen[0] == ref.END_HOLD and not status["trial"]:
+                return "hold", ends, differs
+        if status["frozen"]:
+            return "frozen", ends, differs
+    return "undecided", ends, differs
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def judge_sweep_chains(dut):
+    """Chains of the judge sweep: every end as the reference and the sweep's judge give it, and no chain
+    accepts a bank 2 dB worse, rolls back an unchanged or better one, or freezes."""
+    data = json.loads(SWEEP_CHAINS.read_text())
+    tb = await make_tb(dut, 81, backpressure=False)
+    tb.fast = True
+    assert tb.has_scatter, "the unit has no judge_scatter input"
+    tb.scatter = F32(data["scatter"])
+    differences = []
+    broken = []
+    for entry in data["chains"]:
+        label = (f"{entry['level']} bank, {entry['baseline_captures']} baseline captures, {entry['case']}, "
+                 f"N = {entry['length']}, {'mixed' if entry['mixed'] else 'clean'}, seed {entry['seed']}")
+        outcome, ends, differs = await sweep_chain(tb, entry)
+        if differs is None and ends != entry["ends"]:
+            differs = f"ends {ends}, the sweep's judge {entry['ends']}"
+        if differs is None and outcome != entry["outcome"]:
+            differs = f"outcome {outcome}, the sweep's {entry['outcome']}"
+        for found in sweep_violations(data, entry["case"], outcome):
+            broken.append(f"{label}: {found}")
+            dut._log.error(f"outcome rule: {label}: {found}")
+        if differs:
+            differences.append(f"{label}: {differs}")
+            dut._log.error(f"differs: {label}: {differs}")
+            # Start the next chain in step with the reference again
+            await tb.reset()
+            await tb.wait_ready()
+            continue
+        await tb.check_status([0])
+        if tb.model[0].hold:
+            # A software job of a holding chain clears the hold
+            capture = next(c for c in entry["captures"]["baseline"][::-1] if not c["cause"])
+            await tb.run_job(Job(0, x=capture["x"], sigma=capture["sigma"], cap_len=entry["cap_len"]))
+            assert not tb.model[0].hold
+            await tb.check_status([0])
+        dut._log.info(f"{label}: {outcome}")
+    chains = len(data["chains"])
+    dut._log.info(f"{chains} chains, {len(broken)} break the outcome rule, {len(differences)} differ")
+    assert not broken and not differences, (
+        f"{len(broken)} of {chains} chains break the outcome rule, {len(differences)} differ from the reference "
+        f"or the sweep; first: {(broken + differences)[0]}")

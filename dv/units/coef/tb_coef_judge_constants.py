@@ -1,4 +1,7 @@
-"""Judge cases at the 1 dB and 2 dB limits, one ulp from where either constant would move them."""
+"""Judge cases one ulp from where any judge constant, or ADAPT_JUDGE_SCATTER at its reset value, would move them."""
+
+import re
+from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -10,8 +13,11 @@ F32 = np.float32
 ONE_DB = F32(10**0.1)
 TWO_DB = F32(10**0.2)
 NINE = F32(9.0)
+SCATTER = F32(0.2)
+SCALES = {0: F32(1.0), 1: F32(0.5), 2: F32(0.25)}
 CHAIN = 2
 ORDERS = [2, 1, 0, 0, 0, 0, 0, 0]
+HEADER = Path(__file__).resolve().parents[3] / "sw" / "include" / "mtp_dfe_regs.h"
 
 # The single-precision constants as the specification writes them
 assert ONE_DB == F32(1.2589254) and TWO_DB == F32(1.5848932)
@@ -33,12 +39,18 @@ def sub(a, b):
     return F32(F32(a) - F32(b))
 
 
-def mean_and_variance(captures):
-    """S * inv(k) and V * inv(k)^2, summed in capture order."""
+def capture_variance(level, sigma, scatter=SCATTER, scale=SCALES[1]):
+    q = mul(level, scatter)
+    return add(mul(q, mul(q, scale)), mul(sigma, sigma))
+
+
+def mean_and_variance(captures, scatter=SCATTER, scale=SCALES[1], floor=None):
+    """S * inv(k) and V * inv(k)^2, summed in capture order, with each level at floor or above."""
     total = variance = F32(0.0)
     for x, sigma in captures:
+        level = x if floor is None else max(x, floor)
         total = add(total, x)
-        variance = add(variance, mul(sigma, sigma))
+        variance = add(variance, capture_variance(level, sigma, scatter, scale))
     inverse = F32(1.0) / F32(len(captures))
     return mul(total, inverse), mul(variance, mul(inverse, inverse))
 
@@ -50,14 +62,14 @@ def formation(x1, x, one_db=ONE_DB):
     return (End.MEASURE, Cause.NONE)
 
 
-def trial(baseline, captures, one_db=ONE_DB, two_db=TWO_DB):
+def trial(baseline, captures, one_db=ONE_DB, two_db=TWO_DB, nine=NINE, scatter=SCATTER, scale=SCALES[1]):
     """End of the job that brings the last of the trial's captures."""
-    base_mean, base_variance = mean_and_variance(baseline)
-    trial_mean, trial_variance = mean_and_variance(captures)
+    base_mean, base_variance = mean_and_variance(baseline, scatter, scale)
+    trial_mean, trial_variance = mean_and_variance(captures, scatter, scale, floor=base_mean)
     limit = mul(one_db, base_mean)
     spread = add(trial_variance, mul(two_db, base_variance))
     difference = sub(trial_mean, limit)
-    decided = mul(difference, difference) > mul(spread, NINE)
+    decided = mul(difference, difference) > mul(spread, nine)
     if difference > 0 and decided:
         return (End.REJECT, Cause.ROLLBACK)
     if difference < 0 and decided:
@@ -96,37 +108,49 @@ def limit_case():
     raise AssertionError("no baseline mean moves with the 1 dB constant")
 
 
-def spread_cases():
-    """Trial sigmas either side of the 2 dB edge of a clearly worse trial.
+def edge_cases(name, cap_len=1):
+    """Trial sigmas either side of the reject edge of a clearly worse trial, one for each direction
+    in which a one-ulp change of the named constant changes the end.
 
-    The trial variance is about a tenth of the spread, so stepping the trial sigma by one ulp
-    moves the spread in finer steps than a one-ulp change of 10^0.2 does. We find the edge by
-    bisection on the bit pattern and then look next to it for a sigma that each direction flips.
+    A one-ulp change of a constant only moves a product whose other factor lets it, often in one
+    direction only, so we try a few baselines and trial values and take each direction from the
+    first that gives it. For each we find the edge by bisection on the bit pattern of the trial
+    sigma and then look next to it for a sigma that the direction flips. Returns (baseline, x,
+    sigma, end) for -1 and +1 ulp.
     """
-    baseline = [(F32(0.0100), F32(0.0026)), (F32(0.0103), F32(0.0025))]
-    x = F32(0.0200)
-
-    def outcome(word, two_db=TWO_DB):
-        return trial(baseline, [(x, from_bits(word))], two_db=two_db)
-
-    low, high = bits(F32(1.0e-5)), bits(F32(1.0e-2))
-    decided = outcome(low)
-    assert decided == (End.REJECT, Cause.ROLLBACK) and outcome(high) == (End.HOLD, Cause.NONE)
-    while high - low > 1:
-        middle = (low + high) // 2
-        if outcome(middle) == decided:
-            low = middle
-        else:
-            high = middle
+    scale = SCALES[cap_len]
+    constant = dict(two_db=TWO_DB, nine=NINE, scatter=SCATTER, scale=scale)[name]
     found = {}
-    for offset in range(4096):
-        for word in (low - offset, high + offset):
-            wanted = outcome(word)
-            for direction in flips(wanted, lambda d: outcome(word, two_db=ulp_step(TWO_DB, d))):
-                found.setdefault(direction, (from_bits(word), wanted))
+    for attempt in range(32):
+        baseline = [(F32(0.0100), F32(0.0100)), (F32(0.0103 + 1e-6 * attempt), F32(0.0098))]
+        x = F32(0.0700 + 1e-6 * attempt)
+
+        def outcome(word, **moved):
+            return trial(baseline, [(x, from_bits(word))], **dict(dict(scale=scale), **moved))
+
+        low, high = bits(F32(1.0e-5)), bits(F32(1.0e-1))
+        decided = outcome(low)
+        assert decided == (End.REJECT, Cause.ROLLBACK) and outcome(high) == (End.HOLD, Cause.NONE)
+        while high - low > 1:
+            middle = (low + high) // 2
+            if outcome(middle) == decided:
+                low = middle
+            else:
+                high = middle
+        for offset in range(64):
+            for word in (low - offset, high + offset):
+                wanted = outcome(word)
+                for direction in flips(wanted, lambda d: outcome(word, **{name: ulp_step(constant, d)})):
+                    found.setdefault(direction, (baseline, x, from_bits(word), wanted))
         if len(found) == 2:
-            return baseline, x, [found[-1], found[1]]
-    raise AssertionError(f"no trial sigma on the 2 dB edge for both directions ({found})")
+            return [found[-1], found[1]]
+    raise AssertionError(f"no trial sigma on the edge of {name} for both directions")
+
+
+def header_reset(name):
+    match = re.search(rf"#define MTP_DFE_{name}_RESET (0x[0-9a-fA-F]+)u", HEADER.read_text())
+    assert match, f"no reset value of {name} in {HEADER.name}"
+    return int(match.group(1), 16)
 
 
 def bits(value):
@@ -189,10 +213,12 @@ async def one_db_formation_edges(dut):
 async def one_db_trial_limit(dut):
     """A trial mean exactly at the 1 dB limit with no variance holds, and either ulp of 10^0.1 decides it."""
     tb = await make_tb(dut, 202)
+    # With c = 0 and every sigma 0 the variance is 0, so one ulp of the limit decides the trial
+    tb.scatter = F32(0.0)
     await tb.enable(CHAIN, orders=ORDERS)
     baseline, x = limit_case()
-    wanted = trial(baseline, [(x, F32(0.0))])
-    moved = flips(wanted, lambda d: trial(baseline, [(x, F32(0.0))], one_db=ulp_step(ONE_DB, d)))
+    wanted = trial(baseline, [(x, F32(0.0))], scatter=F32(0.0))
+    moved = flips(wanted, lambda d: trial(baseline, [(x, F32(0.0))], one_db=ulp_step(ONE_DB, d), scatter=F32(0.0)))
     assert wanted == (End.HOLD, Cause.NONE) and moved == [-1, 1], (wanted, moved)
     await fresh_chain(tb)
     for index, (value, sigma) in enumerate(baseline):
@@ -201,17 +227,41 @@ async def one_db_trial_limit(dut):
     await expect_end(tb, Job(CHAIN, x=x, sigma=0.0), wanted, "trial at the limit")
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
-async def two_db_spread_edges(dut):
-    """Trial sigmas where a one-ulp lower or higher 10^0.2 changes the reject decision."""
-    tb = await make_tb(dut, 203)
+async def spread_edges(tb, name, cap_len=1):
+    assert tb.has_scatter, "the unit has no judge_scatter input"
     await tb.enable(CHAIN, orders=ORDERS)
-    baseline, x, cases = spread_cases()
-    for direction, (sigma, wanted) in zip((-1, 1), cases):
+    for direction, (baseline, x, sigma, wanted) in zip((-1, 1), edge_cases(name, cap_len)):
         await fresh_chain(tb)
         for index, (value, base_sigma) in enumerate(baseline):
             end = End.MEASURE if index == 0 else End.UPDATE
-            await expect_end(tb, Job(CHAIN, x=value, sigma=base_sigma), (end, Cause.NONE),
+            await expect_end(tb, Job(CHAIN, x=value, sigma=base_sigma, cap_len=cap_len), (end, Cause.NONE),
                              f"baseline capture {index + 1}")
-        await expect_end(tb, Job(CHAIN, x=x, sigma=sigma), wanted,
-                         f"trial on the 2 dB edge (flips for {direction:+d} ulp)")
+        await expect_end(tb, Job(CHAIN, x=x, sigma=sigma, cap_len=cap_len), wanted,
+                         f"trial on the {name} edge (flips for {direction:+d} ulp)")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def two_db_spread_edges(dut):
+    """Trial sigmas where a one-ulp lower or higher 10^0.2 changes the reject decision."""
+    await spread_edges(await make_tb(dut, 203), "two_db")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def nine_spread_edges(dut):
+    """Trial sigmas where a one-ulp lower or higher 9 changes the reject decision."""
+    await spread_edges(await make_tb(dut, 204), "nine")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def scatter_edges(dut):
+    """Trial sigmas where ADAPT_JUDGE_SCATTER one ulp either side of its reset value changes the decision."""
+    assert header_reset("ADAPT_JUDGE_SCATTER") == bits(SCATTER), "the register's reset value is not 0.2"
+    await spread_edges(await make_tb(dut, 205), "scatter")
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def length_scale_edges(dut):
+    """Trial sigmas where a one-ulp change of s for 2,048, 4,096 or 8,192 samples changes the decision."""
+    tb = await make_tb(dut, 206)
+    for cap_len in (0, 1, 2):
+        await spread_edges(tb, "scale", cap_len)
