@@ -218,6 +218,89 @@ Each was shown by a failing case before the fix.
      - top-level ``adaptation_off_during_bank_write`` (committed and shadow fields) and
        ``writeback_reaches_pending_commit`` (pending field)
 
+Judging review
+--------------
+
+The judge was rewritten after the scatter of the corrected NMSE was measured on the model, so
+the new Judging section of the adaptation specification was reviewed the same way, by a
+reviewer who had only the requirements and that section. The reviewer worked the listed cases
+with single-precision arithmetic and a Monte Carlo of the rule, and found the faults below. A
+delay step during a trial, a baseline formed from two high captures, the eighth capture of a
+trial, a change of capture length between baseline and trial, and a very large or non-finite c
+were worked through and found sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - J-1
+     - A baseline that takes the capture of every job while no trial is on air also takes a
+       capture that is far off (a corrupt or misaligned one that passed screening), so the
+       limit rises and a trial 10 dB worse is accepted at its first capture.
+     - high
+     - Each such capture is checked against the baseline with the variance of one capture at
+       the baseline's level. On a disagreement the baseline is cleared, the capture becomes
+       the measurement and the job ends with ``EndMeasure``, with no reject.
+     - model ``test_capture_that_disagrees_with_the_baseline_starts_over``; coef unit tests
+       ``random_jobs`` and ``judge_sweep_chains`` against the unit's reference
+   * - J-2
+     - A baseline outlives a change of the PA: after a PA fault the last good bank may
+       measure differently, and a trial is judged against the old captures.
+     - high
+     - A PA fault or over-power event clears the baseline and the measurement, as a transmit
+       commit already did. Coefficient import is refused while the chain adapts, so it cannot
+       meet a baseline.
+     - model ``test_pa_fault_clears_the_baseline``; coef unit tests ``aborts_in_every_step``
+       and ``random_jobs``
+   * - J-3
+     - The scatter of a trial capture taken at its own x lets a low outlier shrink its own
+       variance, so a trial 1.2 dB worse is accepted in 2.4e-3 of trials at 2,048 samples and
+       one 2 dB worse in 2.3e-4.
+     - medium
+     - None. Taking the scatter at ``max(x, B)`` was tried, and the top-level test
+       ``predistortion_target`` then stalled after its second update: the accepted trial
+       handed its inflated variance to the new baseline, and no later trial could be
+       accepted. The rates stand in the known issues.
+     - ``make judge-sweep`` (no 2 dB worse bank accepted in any cell); top-level
+       ``predistortion_target``
+   * - J-4
+     - A baseline formed from two low captures holds even a trial 3 dB better until its
+       eighth capture, and the chain then stops adapting.
+     - low
+     - The chain holds only when its baseline has eight captures. Otherwise the undecided
+       trial is rolled back without a reject, and the baseline grows before the next solve.
+     - model ``test_hold_needs_a_full_baseline``; coef unit test ``judge_cases``
+   * - J-5
+     - The release of a hold was described in two sentences that disagreed about a commit.
+     - low
+     - One paragraph says that a transmit commit clears the hold and that a software request
+       starts a job that clears it.
+     - documents only
+   * - J-6
+     - A huge or negative x is not bounded by the section.
+     - low
+     - The section states that x lies in 0 .. 1, as the NMSE task gives it.
+     - documents only
+   * - J-7
+     - ``ADAPT_JUDGE_SCATTER`` has no lower bound, and with c = 0 a bank 1.2 dB worse is
+       accepted in 14% of first looks.
+     - low
+     - The section states that the robustness of the judge was shown at the reset value and
+       that smaller values are meant for tests.
+     - documents only
+   * - J-8
+     - With 2,048-sample captures a worse bank is held and rolled back without a reject, so
+       three worse updates in a row never freeze the chain.
+     - low
+     - None. Only a decided rollback counts as a reject, and the chain holds instead. This is
+       listed in the known issues.
+     - ``make judge-sweep`` (rates of decided rollbacks)
+
 Reset tree review
 -----------------
 

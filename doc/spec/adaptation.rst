@@ -47,13 +47,14 @@ alignment fixed, the corrected NMSE of one bank still moves by 11% to 15% (relat
 deviation) between 2,048-sample captures, and by half that at 8,192 samples. We model it as a
 relative term whose variance falls as 1/N:
 
-``q = m * c``, ``w = q * s``, ``v = q * w + sigma * sigma``
+``q = x * c``, ``w = q * s``, ``v = q * w + sigma * sigma``
 
 where c is ``ADAPT_JUDGE_SCATTER`` (the relative scatter of one 2,048-sample capture) and s is
 1, 0.5 or 0.25 for a capture of 2,048, 4,096 or 8,192 samples, the length of the job's slot.
-The level m is x while the chain has no baseline and ``max(x, B)`` once it has one, with B the
-baseline mean. Taking the scatter at B or above keeps a low outlier from shrinking its own
-variance, so a worse trial cannot pass on one lucky capture. The reset value of c, 0.2, is the
+The term is taken at the capture's own x. Taking it at the baseline mean or above would keep a
+low outlier from shrinking its own variance, but an accepted trial then passes that inflated
+variance on to the baseline it becomes, and after a large improvement the next trials can no
+longer be accepted. The reset value of c, 0.2, is the
 largest scatter measured on the model (``make judge-scatter``) with a margin of about 30%. A
 larger c makes the judge slower to decide and never makes it decide more often. The robustness
 of the judge was shown at the reset value, and smaller values are meant for tests only.

@@ -213,16 +213,16 @@ def test_scatter_term_widens_the_three_sigma_rule():
     # B = 0.01 from two captures at sigma 0, so VB = 2e-6 * s with c = 0.2. A trial capture of
     # 0.0133 (d * d = 5e-7) holds at either length, where c = 0 rolls it back. 0.02 (d * d =
     # 5.5e-5) is rolled back at 8,192 (9 * var = 4.3e-5) and held at 2,048 (1.7e-4). A better
-    # capture takes its scatter at the level B: 0.005 (d * d = 5.8e-5) holds at 2,048, where
-    # 9 * var = 6.5e-5, and 0.003 (9.2e-5) is accepted.
+    # capture takes its scatter at its own level: 0.007 (d * d = 3.1e-5) holds at 2,048, where
+    # 9 * var = 4.6e-5, and 0.005 (5.8e-5 against 3.8e-5) is accepted.
     for trial_nmse, length, c, verdict in [
         (0.0133, 2048, 0.0, Verdict.ROLLBACK),
         (0.0133, 2048, 0.2, Verdict.HOLD),
         (0.0133, 8192, 0.2, Verdict.HOLD),
         (0.02, 8192, 0.2, Verdict.ROLLBACK),
         (0.02, 2048, 0.2, Verdict.HOLD),
-        (0.003, 2048, 0.2, Verdict.SOLVE),
-        (0.005, 2048, 0.2, Verdict.HOLD),
+        (0.005, 2048, 0.2, Verdict.SOLVE),
+        (0.007, 2048, 0.2, Verdict.HOLD),
     ]:
         model = CoefModel()
         model.judge(0, 0.01, 0.0, length, c)
@@ -240,17 +240,16 @@ def test_baseline_grows_only_while_no_trial_is_on_air():
         assert model.judge(0, x, 0.0001, 4096, 0.2) == Verdict.SOLVE
     assert state.baseline.count == coef.MAX_BASELINE
 
-    # S and V by the standard library: the level of a capture is max(x, B) once B exists
+    # S and V by the standard library, each capture at its own level
     def v(level):
         q = single(level * single(0.2))
         return single(single(q * single(q * 0.5)) + single(0.0001 * 0.0001))
 
     total = single(values[0] + values[1])
     variance = single(v(values[0]) + v(values[1]))
-    for k, x in enumerate(values[2 : coef.MAX_BASELINE], start=2):
-        mean = single(total * single(1.0 / k))
+    for x in values[2 : coef.MAX_BASELINE]:
         total = single(total + x)
-        variance = single(variance + v(max(x, mean)))
+        variance = single(variance + v(x))
     assert state.baseline.total == np.float32(total) and state.baseline.variance_total == np.float32(variance)
 
     trial(model)

@@ -148,7 +148,6 @@ module mtp_coef
   mtp_fp_t judge_x;
   mtp_fp_t judge_sigma;
   logic [CapLenW-1:0] judge_cap_len;
-  logic judge_baseline;
   mtp_fp_t judge_base_sum;
   mtp_fp_t judge_base_var;
   logic [3:0] judge_base_count;
@@ -231,7 +230,6 @@ module mtp_coef
       .judge_x            (judge_x),
       .judge_sigma        (judge_sigma),
       .judge_cap_len      (judge_cap_len),
-      .judge_baseline     (judge_baseline),
       .judge_base_sum     (judge_base_sum),
       .judge_base_var     (judge_base_var),
       .judge_base_count   (judge_base_count),
@@ -348,7 +346,6 @@ module mtp_coef
       .sigma        (judge_sigma),
       .scatter      (judge_scatter),
       .cap_len      (judge_cap_len),
-      .baseline     (judge_baseline),
       .base_sum     (judge_base_sum),
       .base_var     (judge_base_var),
       .base_count   (judge_base_count),

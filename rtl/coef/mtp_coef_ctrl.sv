@@ -61,7 +61,6 @@ module mtp_coef_ctrl
     output mtp_fp_t               judge_x,
     output mtp_fp_t               judge_sigma,
     output logic    [CapLenW-1:0] judge_cap_len,
-    output logic                  judge_baseline,
     output mtp_fp_t               judge_base_sum,
     output mtp_fp_t               judge_base_var,
     output logic    [        3:0] judge_base_count,
@@ -215,7 +214,6 @@ module mtp_coef_ctrl
   assign judge_x = nmse_result.nmse;
   assign judge_sigma = nmse_result.sigma;
   assign judge_cap_len = job_q.cap_len;
-  assign judge_baseline = chain_baseline;
 
   assign damp_mu = mu_cfg[chain];
   assign damp_stop = state_q == JobDampDrain || (abort_now && state_q == JobSolveWait);

@@ -19,7 +19,6 @@ module mtp_coef_judge
     input mtp_fp_t               sigma,
     input mtp_fp_t               scatter,
     input logic    [CapLenW-1:0] cap_len,
-    input logic                  baseline,
     input mtp_fp_t               base_sum,
     input mtp_fp_t               base_var,
     input logic    [        3:0] base_count,
@@ -79,9 +78,6 @@ module mtp_coef_judge
   localparam logic [RegW-1:0] RTrialInvSq = 6'd12;
   localparam logic [RegW-1:0] RMeasX = 6'd13;
   localparam logic [RegW-1:0] RMeasVar = 6'd14;
-
-  // Scatter level m, picked once the baseline mean is back
-  localparam logic [RegW-1:0] RLevel = 6'd15;
 
   // Results of the chain
   localparam logic [RegW-1:0] RBaseMean = 6'd16;
@@ -189,9 +185,7 @@ module mtp_coef_judge
   endfunction
 
   // A result is readable FpMulLatency + FpAddLatency + 2 (9) clocks after its
-  // operation, and the steps below are spaced for exactly that. The level is
-  // picked in step 9, when the baseline mean is first readable.
-  localparam logic [StepW-1:0] LevelStep = 7'd9;
+  // operation, and the steps below are spaced for exactly that.
 
   function automatic op_t schedule(logic [StepW-1:0] step);
     case (step)
@@ -207,7 +201,7 @@ module mtp_coef_judge
 
       // Scatter terms, limits and means
       7'd9:  schedule = make_op(reg_src(RBaseMean), reg_src(RScatter), KMinusZero, RBaseQ);
-      7'd10: schedule = make_op(reg_src(RLevel), reg_src(RScatter), KMinusZero, RQ);
+      7'd10: schedule = make_op(reg_src(RX), reg_src(RScatter), KMinusZero, RQ);
       7'd11: schedule = make_op(reg_src(RBaseMean), KOneDb, KMinusZero, RLimit);
       7'd12: schedule = make_op(reg_src(RBaseMean), KMinusOne, reg_src(RX), RError);
       7'd13: schedule = make_op(reg_src(RBaseMeanVar), KTwoDb, KMinusZero, RBaseVarScaled);
@@ -255,9 +249,7 @@ module mtp_coef_judge
   logic [StepW-1:0] step_q;
   logic done_q;
   logic [RunW-1:0] run_q;
-  logic baseline_q;
   logic take_result;
-  logic take_level;
   mtp_fp_t value_q[Regs];
   op_t op;
 
@@ -269,7 +261,6 @@ module mtp_coef_judge
       step_q <= '0;
       done_q <= 1'b0;
       run_q <= '0;
-      baseline_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
       if (abort) begin
@@ -278,7 +269,6 @@ module mtp_coef_judge
         running_q <= 1'b1;
         step_q <= '0;
         run_q <= run_q + 1'b1;
-        baseline_q <= baseline;
       end else if (running_q) begin
         step_q <= step_q + StepW'(1);
         if (step_q == LastStep) begin
@@ -315,14 +305,6 @@ module mtp_coef_judge
     less_equal = !is_nan(a[30:0]) && !is_nan(b[30:0]) && !greater(a, b);
   endfunction
 
-  // m is x without a baseline and max(x, B) with one
-  mtp_fp_t level;
-
-  assign take_level = running_q && step_q == LevelStep;
-  assign level = (baseline_q && greater(
-      value_q[RBaseMean], value_q[RX]
-  )) ? value_q[RBaseMean] : value_q[RX];
-
   // Value registers hold data only
   always_ff @(posedge clk) begin
     if (start) begin
@@ -341,9 +323,6 @@ module mtp_coef_judge
       value_q[RTrialInvSq] <= inverse_sq(trial_count + 4'd1);
       value_q[RMeasX] <= meas_x;
       value_q[RMeasVar] <= meas_var;
-    end
-    if (take_level) begin
-      value_q[RLevel] <= level;
     end
     if (take_result) begin
       value_q[res_tag[RegW-1:0]] <= res_value;

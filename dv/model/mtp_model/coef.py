@@ -201,11 +201,8 @@ class ChainState:
         return self.trial_coefs if self.trial is not None else self.good
 
     def variance_of(self, nmse, sigma, length, scatter):
-        """v of a capture, with its level at the baseline mean or above once there is a baseline."""
-        level = np.float32(nmse)
-        if self.baseline is not None:
-            level = max(level, self.baseline.mean())
-        return capture_variance(level, np.float32(sigma), length, np.float32(scatter))
+        """v of a capture at its own level."""
+        return capture_variance(np.float32(nmse), np.float32(sigma), length, np.float32(scatter))
 
 
 class Verdict(IntEnum):

@@ -153,7 +153,7 @@ class Chain:
         bs, bv, bk = self.base
         mean_b = fmul(bs, inverse(bk))
         var_b = fmul(bv, inverse_sq(bk))
-        v = capture_variance(max(x, mean_b), sigma, cap_len, scatter)
+        v = capture_variance(x, sigma, cap_len, scatter)
         if self.trial is None:
             # A capture that disagrees with the baseline starts a new one
             vb = capture_variance(mean_b, sigma, cap_len, scatter)
