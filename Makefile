@@ -129,7 +129,7 @@ JUDGE_BUG := $(abspath $(BUILD))/judge_sweep_bug
 
 judge-sweep-bug:
 	rm -rf $(JUDGE_BUG) && mkdir -p $(JUDGE_BUG) && cp -r rtl $(JUDGE_BUG)/rtl
-	patch -s -d $(JUDGE_BUG)/rtl -p1 < dv/units/coef/noise_only_judge.patch
+	patch -s -F 0 -d $(JUDGE_BUG)/rtl -p1 < dv/units/coef/noise_only_judge.patch
 	@if MTP_RTL=$(JUDGE_BUG)/rtl MTP_BUILD=$(JUDGE_BUG)/sim PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/model:$(CURDIR)/dv/harness:$(CURDIR)/dv/units/coef \
 	  $(PYTHON) -c 'import simrun, test_coef; simrun.run("mtp_coef", "tb_coef", [simrun.RTL / f for f in test_coef.SOURCES] + simrun.read_filelist("coef/coef.f"), "coef", testcase="judge_sweep_chains")' \
 	  > $(JUDGE_BUG)/run.log 2>&1; then echo "judge_sweep_chains passed with the noise-only judge"; exit 1; fi

@@ -182,7 +182,8 @@ class Source:
             key.append(list(LEVELS).index(level))
         rng = np.random.default_rng(key)
         starts = scatter.window_starts(placed["samples"], length, WINDOWS)
-        picks = rng.permutation(WINDOWS)[: 2 * SLOTS]
+        order = rng.permutation(WINDOWS)
+        picks = order[: 2 * SLOTS]
         self.starts = {"baseline": starts[picks[:SLOTS]], "trial": starts[picks[SLOTS:]]}
         self.kinds = {}
         for phase in ("baseline", "trial"):
@@ -195,6 +196,17 @@ class Source:
             phase = ("baseline", "trial")[int(rng.integers(2))]
             self.kinds[phase][int(rng.integers(1, 6))] = "misaligned"
         self.seeds = {phase: rng.integers(1 << 62, size=SLOTS) for phase in ("baseline", "trial")}
+
+        # A baseline that keeps clearing needs more captures. They are drawn after the first
+        # SLOTS, so the chains that never needed them keep their captures.
+        extra = np.array_split(order[2 * SLOTS :], 2)
+        for phase, windows in zip(("baseline", "trial"), extra):
+            self.starts[phase] = np.concatenate([self.starts[phase], starts[windows]])
+            kinds = ["clean"] * len(windows)
+            if mixed:
+                kinds = list(rng.choice(MIXED_KINDS, size=len(windows), p=MIXED_WEIGHTS))
+            self.kinds[phase] += kinds
+            self.seeds[phase] = np.concatenate([self.seeds[phase], rng.integers(1 << 62, size=len(windows))])
         self.made = {}
 
     def get(self, phase, index):
@@ -426,6 +438,8 @@ def main():
         results = {}
         for key, runs in pool.map(chain_task, tasks, chunksize=8):
             results[key] = runs
+            if len(results) % 128 == 0:
+                print(f"{len(results)} of {len(tasks)} chains, {time.time() - started:.0f} s", flush=True)
     print(f"{len(results)} chains in {time.time() - started:.0f} s", flush=True)
 
     report = []
