@@ -6,13 +6,16 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants.tsv"
+NODES = ROOT / "dv" / "mutants_nodes.tsv"
 RESULTS = ROOT / "build" / "mutants" / "results.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
@@ -145,7 +148,22 @@ def locate(lines, index, old, reach=60):
     return min(near, key=lambda number: abs(number - index)) if near else None
 
 
-def run_one(row, python):
+def read_nodes():
+    """Test case that catches each mutant and its seconds on the unmutated design."""
+    if not NODES.exists():
+        return {}
+    nodes = {}
+    for line in NODES.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        identifier, node, seconds = line.split("\t")
+        if identifier != "id":
+            nodes[identifier] = (node, float(seconds))
+    return nodes
+
+
+def prepare(row):
+    """A copy of rtl/ with the mutant applied, or None when its line is gone."""
     work = ROOT / "build" / "mutants" / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -154,42 +172,167 @@ def run_one(row, python):
     lines = target.read_text().splitlines(keepends=True)
     index = locate(lines, int(row["line"]) - 1, row["old"])
     if index is None:
-        return row["id"], "gone"
+        return None
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
+    return work
+
+
+def pytest(work, python, targets, options, timeout=1200):
     env = dict(os.environ, MTP_RTL=str(work / "rtl"), MTP_BUILD=str(work / "build"))
+    env.pop("MTP_COVERAGE", None)
+    # Its own process group, so that a time-out also ends the simulator
+    process = subprocess.Popen(
+        [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", *options, *targets],
+        cwd=ROOT,
+        env=env,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        start_new_session=True,
+    )
     try:
-        result = subprocess.run(
-            [python, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
-            cwd=ROOT,
-            env=env,
-            capture_output=True,
-            text=True,
-            timeout=1200,
-        )
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
-        return row["id"], "timeout"
-    log = result.stdout + result.stderr
-    (work / "pytest.log").write_text(log)
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        raise
+    return process.returncode, output
+
+
+def outcome_of(returncode, log):
     if "MTP_BUILD_FAILED" in log:
-        return row["id"], "build error"
+        return "build error"
     # pytest also exits with 1 when it cannot start, so a kill needs a failed test in its summary
-    if result.returncode == 1 and re.search(r"\b\d+ failed\b", log):
-        return row["id"], "killed"
-    if result.returncode == 0:
-        return row["id"], "survived"
-    return row["id"], f"error {result.returncode}"
+    if returncode == 1 and re.search(r"\b\d+ failed\b", log):
+        return "killed"
+    if returncode == 0:
+        return "survived"
+    return f"error {returncode}"
 
 
-def run(jobs, only=None):
+def run_one(row, python, node=None):
+    try:
+        return try_one(row, python, node)
+    except Exception as error:  # a mutant that cannot run fails
+        return row["id"], f"error: {error}"
+
+
+def try_one(row, python, node=None):
+    work = prepare(row)
+    if work is None:
+        return row["id"], "gone"
+    # The case that caught the mutant when the node table was made runs first. Where it no
+    # longer fails, or has left the row's test file, the whole file runs as the row says.
+    targets = [row["test"]]
+    if node and node.startswith(row["test"] + "::"):
+        targets.insert(0, node)
+    logs = []
+    try:
+        for target in targets:
+            returncode, log = pytest(work, python, [target], ["-x"])
+            logs.append(f"target {target}\n{log}")
+            outcome = outcome_of(returncode, log)
+            if outcome in ("killed", "build error"):
+                break
+    except subprocess.TimeoutExpired:
+        outcome = "timeout"
+    (work / "pytest.log").write_text("\n".join(logs))
+    return row["id"], outcome
+
+
+def job_limit(jobs, jobs_file):
+    """Mutants to run at once. CI raises the number in jobs_file once the tests end."""
+    try:
+        return max(1, int(jobs_file.read_text().split()[0]))
+    except (AttributeError, OSError, ValueError, IndexError):
+        return jobs
+
+
+def run(jobs, only=None, jobs_file=None):
     rows = [row for row in read_table() if not only or row["id"] in only]
+    nodes = read_nodes()
     RESULTS.parent.mkdir(parents=True, exist_ok=True)
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, sys.executable), rows))
+    RESULTS.unlink(missing_ok=True)
+    # Longest first, so the last mutants to start are short ones
+    pending = sorted(rows, key=lambda row: -nodes.get(row["id"], ("", 1e6))[1])
+    outcomes = {}
+    running = set()
+    with ThreadPoolExecutor(max_workers=max(jobs, os.cpu_count() or 1)) as pool:
+        while pending or running:
+            while pending and len(running) < job_limit(jobs, jobs_file):
+                row = pending.pop(0)
+                running.add(pool.submit(run_one, row, sys.executable, nodes.get(row["id"], ("", 0))[0]))
+            done, running = wait(running, timeout=10, return_when=FIRST_COMPLETED)
+            for future in done:
+                identifier, outcome = future.result()
+                outcomes[identifier] = outcome
     with RESULTS.open("w") as handle:
-        for (identifier, outcome), row in zip(outcomes, rows):
-            handle.write(f"{identifier}\t{outcome}\t{row['waiver']}\n")
-            print(f"{identifier} {row['unit']:6} {outcome}")
+        for row in rows:
+            handle.write(f"{row['id']}\t{outcomes[row['id']]}\t{row['waiver']}\n")
+            print(f"{row['id']} {row['unit']:6} {outcomes[row['id']]}")
+
+
+def failing_cases(junit, times):
+    """Failed test cases of a JUnit file, each with the seconds of its build and its runs."""
+    builds, runs, folders = {}, {}, {}
+    if times.exists():
+        for line in times.read_text().splitlines():
+            node, folder, _, _, _, build, run = line.split("\t")[:7]
+            builds[folder] = max(builds.get(folder, 0.0), float(build))
+            runs[node] = runs.get(node, 0.0) + float(run)
+            folders.setdefault(node, set()).add(folder)
+    failed = {}
+    for case in ElementTree.parse(junit).getroot().iter("testcase"):
+        if any(child.tag in ("failure", "error") for child in case):
+            node = case.get("classname").replace(".", "/") + ".py::" + case.get("name")
+            if node in runs:
+                failed[node] = runs[node] + sum(builds[folder] for folder in folders[node])
+            else:
+                failed[node] = float(case.get("time", 0))
+    return failed
+
+
+def find_node(row, python):
+    """Every case of the row's test file on the mutant; the quickest failing case and its seconds."""
+    work = prepare(row)
+    if work is None:
+        return row["id"], None, "gone"
+    junit = work / "junit.xml"
+    try:
+        returncode, log = pytest(work, python, [row["test"]], [f"--junitxml={junit}"], timeout=3600)
+    except subprocess.TimeoutExpired:
+        return row["id"], None, "timeout"
+    (work / "pytest.log").write_text(log)
+    outcome = outcome_of(returncode, log)
+    if outcome != "killed":
+        return row["id"], None, outcome
+    failed = failing_cases(junit, work / "build" / "times.tsv")
+    node = min(failed, key=failed.get)
+    return row["id"], (node, failed[node]), f"killed by {len(failed)} cases"
+
+
+def write_nodes(jobs, only=None):
+    rows = [row for row in read_table() if not only or row["id"] in only]
+    nodes = read_nodes()
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        found = list(pool.map(lambda row: find_node(row, sys.executable), rows))
+    for identifier, node, outcome in found:
+        print(f"{identifier} {outcome}" + (f", quickest {node[0]} ({node[1]:.0f} s)" if node else ""))
+        if node:
+            nodes[identifier] = node
+        else:
+            nodes.pop(identifier, None)
+    with NODES.open("w") as handle:
+        handle.write(
+            "# Generated by scripts/mutants.py nodes: the quickest case of each mutant's test file\n"
+            "# that fails on the mutant, and its seconds there, which only order the runs. A mutant\n"
+            "# without a row, or whose case no longer fails, runs its whole test file.\n"
+            "id\tnode\tseconds\n"
+        )
+        for identifier in sorted(nodes):
+            node, seconds = nodes[identifier]
+            handle.write(f"{identifier}\t{node}\t{seconds:.1f}\n")
 
 
 def count():
@@ -226,13 +369,19 @@ def main():
     run_parser = sub.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--ci", action="store_true", help="use every core")
     run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--jobs-file", type=Path, help="file whose number, when present, replaces --jobs")
     run_parser.add_argument("ids", nargs="*", help="run only these rows")
+    nodes_parser = sub.add_parser("nodes", help="find the quickest catching test case of each mutant")
+    nodes_parser.add_argument("--jobs", type=int, default=2)
+    nodes_parser.add_argument("ids", nargs="*", help="search only for these rows")
     sub.add_parser("count", help="print killed and failed counts")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.share, args.test, args.replace)
     elif args.command == "run":
-        run(os.cpu_count() if args.ci else args.jobs, args.ids)
+        run(os.cpu_count() if args.ci else args.jobs, args.ids, args.jobs_file)
+    elif args.command == "nodes":
+        write_nodes(args.jobs, args.ids)
     else:
         count()
 
