@@ -10,8 +10,6 @@ from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
 
 import numpy as np
-from py3gpp.nrOFDMModulate import nrOFDMModulate
-from py3gpp.nrSymbolModulate import nrSymbolModulate
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -49,24 +47,8 @@ MAX_TRIAL = 8
 
 # Waveform and chain
 
-def long_carrier(seed, bw_class, modulation, symbols):
-    """An NR carrier of several slots, filtered to its band circularly as the review case does for one slot."""
-    rng = np.random.default_rng(seed)
-    subcarriers = 12 * stimulus.CLASS_RB[bw_class]
-    width = stimulus.BITS_PER_SYMBOL[modulation]
-    grid = np.zeros((subcarriers, symbols), dtype=complex)
-    for symbol in range(symbols):
-        grid[:, symbol] = nrSymbolModulate(rng.integers(0, 2, size=subcarriers * width), modulation)
-    waveform, _ = nrOFDMModulate(grid=grid, scs=stimulus.SCS_KHZ, initialNSlot=0,
-                                 SampleRate=int(stimulus.CARRIER_RATE))
-    spectrum = np.fft.fft(waveform)
-    frequencies = np.fft.fftfreq(len(waveform), 1 / stimulus.CARRIER_RATE)
-    spectrum[np.abs(frequencies) > subcarriers * 30e3 / 2 + case.MARGIN_HZ] = 0
-    return stimulus.scale_to_rails(np.fft.ifft(spectrum), case.BACKOFF_DB)
-
-
 def carriers(seed, slots=SLOTS):
-    return [long_carrier(seed + index, c.bw_class, c.modulation, slots * case.SYMBOLS)
+    return [case.slot(seed + index, c.bw_class, c.modulation, slots * case.SYMBOLS)
             for index, c in enumerate(case.LAYOUT)]
 
 

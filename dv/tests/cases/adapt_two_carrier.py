@@ -37,13 +37,13 @@ RATIO_HI = 0xFFFF
 FLAT_LEN = 64
 
 
-def slot(seed, bw_class, modulation):
-    """One slot of an NR carrier, filtered to its band circularly so that it repeats without a seam."""
+def slot(seed, bw_class, modulation, symbols=SYMBOLS):
+    """One slot of an NR carrier (or several), filtered to its band circularly so that it repeats without a seam."""
     rng = np.random.default_rng(seed)
     subcarriers = 12 * stimulus.CLASS_RB[bw_class]
     width = stimulus.BITS_PER_SYMBOL[modulation]
-    grid = np.zeros((subcarriers, SYMBOLS), dtype=complex)
-    for symbol in range(SYMBOLS):
+    grid = np.zeros((subcarriers, symbols), dtype=complex)
+    for symbol in range(symbols):
         grid[:, symbol] = nrSymbolModulate(rng.integers(0, 2, size=subcarriers * width), modulation)
     waveform, _ = nrOFDMModulate(grid=grid, scs=stimulus.SCS_KHZ, initialNSlot=0,
                                  SampleRate=int(stimulus.CARRIER_RATE))
