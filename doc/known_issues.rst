@@ -269,11 +269,6 @@ These were found while building and testing the units. None of them makes a test
        ``a_lut_import_stays_unselected`` and ``a_table_import_stays_unadapted``, and
        ``dv/tests/test_top_reset.py``), because the ``lut_banks`` proof does not contain the
        register file. The cfg unit model was changed together with the RTL.
-   * - floating-point rounding
-     - The final rounding, overflow and packing stage is written out in both
-       ``mtp_fp_add`` and ``mtp_fp_mul``, with parts of it in ``mtp_fp_i2f`` and
-       ``mtp_fp_rsqrt``. It is not one shared module, because the change would have come
-       after the synthesis and gate-level runs of this release.
    * - formal wrappers
      - The wrappers are not linted. After the reset tree added a port to the predistorter,
        the LUT bank proof passed vacuously with the port unconnected, until its deliberate

@@ -1194,6 +1194,169 @@ judging cases: the first measurement, the 1 dB edge of the baseline pair, accept
 and an undecided trial that holds after eight captures, the three-sigma rule on each side, a
 non-finite capture, three rejects freezing on the last good bank, and a transmit change.
 
+Judging at 30 dB feedback SNR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The judge compares the corrected NMSE of a trial with the baseline's, so it is only as good as
+its idea of how much one capture scatters. In release 1.0 it allowed for the feedback noise
+alone, and two review cases failed at 30 dB feedback SNR. ``make judge-scatter``
+(``dv/model/judge_scatter.py``) measures that scatter on the model, which is bit-exact with the
+alignment and the NMSE task of the design. It builds captures of one bank as the one-chain loop
+sees them (the two-carrier layout of the adaptation tests, the transmit and PA models, lag 344,
+noise 30 dB below the signal, 14-bit feedback words, the noise floor from one noise capture),
+64 windows of a long waveform per length, each with four noise draws and one without noise,
+for two waveform seeds. It then removes one cause at a time: the noise, the fine phase (held at
+the phase of a first job), the coarse lag, the gain estimate. What is left with the noise off
+and the alignment held is the scatter of the waveform content of each window.
+
+The table gives the relative standard deviation of x for the bank of the review cases (about
+twelve noise standard errors above the floor) and for the identity bank, with the fine search
+of release 1.0 and with the normalized search of the specification, as two seeds each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 17 17
+
+   * - part
+     - review bank, 2,048
+     - review bank, 8,192
+     - identity, 2,048
+     - identity, 8,192
+   * - total, release search
+     - 25.3%, 25.8%
+     - 24.1%, 24.9%
+     - 13.0%, 12.0%
+     - 8.0%, 8.0%
+   * - with the fine phase held
+     - 11.2%, 11.5%
+     - 5.5%, 6.0%
+     - 11.1%, 9.9%
+     - 5.4%, 5.1%
+   * - total, normalized search
+     - 17.8%, 19.4%
+     - 9.3%, 9.5%
+     - 12.4%, 11.3%
+     - 6.0%, 5.7%
+   * - fine phase, normalized search
+     - 0.9%, 0.8%
+     - 1.5%, 1.1%
+     - 0.5%, 0.3%
+     - 0.0%, 0.0%
+   * - feedback noise, alignment held
+     - 10.9%, 13.9%
+     - 5.4%, 6.6%
+     - 3.4%, 3.6%
+     - 1.5%, 1.6%
+   * - window content (noise off, alignment held)
+     - 15.1%, 13.8%
+     - 7.5%, 7.4%
+     - 12.0%, 10.6%
+     - 5.9%, 5.8%
+   * - sigma of the NMSE task
+     - 18.9%, 22.1%
+     - 8.9%, 9.8%
+     - 3.3%, 3.5%
+     - 1.5%, 1.6%
+
+The coarse lag was 344 in every capture, so it adds nothing, and the gain estimate adds at most
+1.2%. With the release search the fine phase was 94% to 95% of the variance at 8,192 samples
+and about 80% at 2,048. That search maximized ``P(F(p))``, and the cubic interpolator's gain
+rises with p, so it settled one to two phase steps past the NMSE minimum, on the steep side,
+and chose between two such phases by noise and window. For the review bank at 8,192 samples
+the captures read 3.51e-4 at phase 2 and 5.58e-4 at phase 3, which is what the failing runs
+showed. On that flank the banks also read closer together than they are: a bank 2 dB worse
+read 1.24 dB worse at phase 2 and 0.68 dB worse at phase 3, so no variance term could have made
+the judge roll it back. Holding the phase of the baseline's job would have removed the scatter
+but kept the bias (the 2 dB worse bank was then rolled back in under 1% of simulated trials),
+so the search itself was fixed. With the normalized search the phase part is at most 1.5%, and
+holding the phase changes nothing measurable.
+
+The same bias explains why the models read 15% to 20% below the design's NMSE in the review
+cases. Those cases placed their banks with the NMSE of the model at zero delay, while the design
+measured at its chosen phase on the flank (51% to 59% above, on this model's captures). The
+14-bit quantization, the Farrow interpolator at a given phase, the window and the gain move x by
+less than 5%. The design was wrong, and the review cases now place their banks with the NMSE of
+model captures through the alignment model.
+
+What remains is the feedback noise, which the standard error sigma of the NMSE task covers
+(with some margin, because it overstates the noise near the floor), and the window content,
+which falls as 1/sqrt(N) and which sigma does not cover. The judge's scatter term covers it,
+with c = 0.2 for one 2,048-sample capture against the largest measured 15.1%.
+
+``make judge-sweep`` (``dv/model/judge_sweep.py``) runs the model's judge, which is bit-exact
+with the RTL's, on chains of model captures. Each chain forms its baseline and then judges one
+trial of a bank placed in true NMSE (noise-free, at the best delay) relative to the baseline
+bank: unchanged, 0.5 dB worse, 2 dB worse and 3 dB better. The baseline bank sits 12 or 40
+noise standard errors above the floor or is the identity bank (about 64), the captures have
+2,048 or 8,192 samples, they are clean or mixed (a quarter with dropped and a quarter with
+saturated samples, marked and passed by raised screening limits, and one capture per chain with
+a delay step that alignment rejects), and the baseline has the two captures of a new chain or
+has grown to eight. That is 96 cells of 32 seeds. A cell passes when no bank 2 dB worse is
+accepted, no unchanged or better bank is rolled back with a reject, and no chain freezes or
+fails to reach its trial. With c = 0.2 every cell passes. A selection of the rates (accepted,
+rolled back with a reject, held and rolled back without one at the eighth capture):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - baseline, captures
+     - unchanged, 2,048
+     - unchanged, 8,192
+     - 2 dB worse, 2,048
+     - 2 dB worse, 8,192
+     - 3 dB better, 8,192
+   * - 12 sigma, two, clean
+     - 0, 0, 100%
+     - 0, 0, 100%
+     - 0, 0, 100%
+     - 0, 22, 78%
+     - 100, 0, 0%
+   * - 12 sigma, eight, clean
+     - 3, 0, 97%
+     - 84, 0, 16%
+     - 0, 0, 100%
+     - 0, 81, 19%
+     - 100, 0, 0%
+   * - 12 sigma, eight, mixed
+     - 3, 0, 97%
+     - 72, 0, 28%
+     - 0, 3, 97%
+     - 0, 88, 12%
+     - 100, 0, 0%
+   * - identity, two, clean
+     - 0, 0, 100%
+     - 22, 0, 78%
+     - 0, 6, 94%
+     - 0, 47, 53%
+     - 100, 0, 0%
+   * - identity, eight, clean
+     - 6, 0, 94%
+     - 100, 0, 0%
+     - 0, 9, 91%
+     - 0, 100, 0%
+     - 100, 0, 0%
+
+The judge is safe everywhere and decisive only with 8,192-sample captures and a grown
+baseline. With 2,048 samples nearly every trial near its baseline is held to its eighth
+capture. The full tables are printed by the target. With c = 0, the noise-only judge of
+release 1.0 applied to the same captures, 34 cells fail: in the identity cells with a new
+baseline, 2,048 samples and mixed captures it rolled back an unchanged bank with a reject
+(1 of 32 chains) and accepted the 2 dB worse bank (2 of 32), and in 390 chains with a grown
+baseline far above the floor its check of the growing baseline cleared the baseline again and
+again, so the trial was never judged. At 12 sigma it passes, because the NMSE task's sigma
+happens to cover the content scatter there.
+
+The sweep exports a fixed subset (two seeds of every cell and the seeds on which c = 0 fails,
+257 chains, ``dv/tests/cases/judge_sweep_chains.json``, generated by the target), which the
+coefficient manager unit case ``judge_sweep_chains`` runs through the RTL. It checks every end
+against the unit's reference and applies the outcome rule to what the unit did.
+``make judge-sweep-bug`` applies the noise-only judge (the judge's scatter input tied to zero,
+``dv/units/coef/noise_only_judge.patch``) to a copy of ``rtl/``, a deliberate test bug, and
+passes only if that case then fails with at least one forbidden decision. It does: 91 of the
+257 chains break the rule, among them the three forbidden decisions above. That catch rests on
+three seeds of one group of cells, and the rest of it on chains that never reach their trial.
+
 Formal proofs
 -------------
 

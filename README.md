@@ -59,12 +59,14 @@ than its aim of half an hour.
   requests, and the next job's capture while the engine works on another chain.
 - Time alignment: coarse delay from 16 correlator lanes over up to 512 lags at both ends of
   the capture, a confidence figure from the peak's sharpness, fine delay at 1/64 sample with
-  a cubic Farrow interpolator, and the gain and NMSE sums.
+  a cubic Farrow interpolator, chosen by the correlation power over the interpolated reference
+  energy, and the gain and NMSE sums.
 - Adaptation engine: basis functions for up to 24 complex coefficients, 16 complex MAC lanes
   with 48-bit accumulators, one shared exponent, and pipelined IEEE single add, multiply and
   reciprocal square root for the NMSE, the unregularized pivot test and the regularized
   Cholesky solve.
-- Coefficient manager: NMSE judging with a noise-floor correction and averaging, damping,
+- Coefficient manager: NMSE judging with a noise-floor correction, a per-capture scatter term
+  and averaging over up to eight captures on each side, damping,
   Horner conversion to LUT entries, bank swap, rollback, a freeze after three rejects, and
   aborts on PA faults and configuration changes.
 
@@ -118,6 +120,9 @@ flow must be at `$FLOW_HOME` for the macro views of `make elab` and for the layo
 | `make gl-reset GL_NETLIST=...` | Icarus reset check of a synthesized netlist with the ASAP7 cell models (not part of CI) |
 | `make gl-sim GL_NETLIST=...` | a top-level cocotb test on the netlist in Verilator, with `GL_WITH_RTL=1` RTL for units it lacks (not part of CI) |
 | `make mutants` | each deliberate one-line test bug of `dv/mutants.tsv` on a copy of `rtl/`, against its test |
+| `make judge-scatter` | the capture-to-capture scatter of the corrected NMSE of one bank, measured on the model (not part of CI) |
+| `make judge-sweep` | the judge on chains of model captures at 30 dB feedback SNR, with its CI subset written to `dv/tests/cases` (not part of CI) |
+| `make judge-sweep-bug` | the noise-only judge on a copy of `rtl/`, a deliberate test bug, which the sweep's CI subset must catch (not part of CI) |
 | `bash .ci/run` | the CI run: lint, elab, the instrumented tests with the coverage report, the proofs and the mutants, ending with a count line |
 
 ## Measured results
@@ -159,7 +164,7 @@ estimates are those of the specification where it gives one.
 
 | step | clocks | estimate | make target | test |
 |---|---|---|---|---|
-| alignment, 512 lags at both ends, N = 2,048 | 64,705 | about 70,000 | `make test` | `dv/units/align`, `first_cycle_job_and_clock_count` |
+| alignment, 512 lags at both ends, N = 2,048 | 65,143 | about 70,000 | `make test` | `dv/units/align`, `first_cycle_job_and_clock_count` |
 | Gram accumulation, 24 coefficients, N = 2,048 | about 45,000 (22 a sample) | about 45,000 | `make test` | `dv/units/adapt`, `solve_nr_captures` |
 | both factorizations and the substitutions, 24 coefficients | 9,434 | under 25,000 | `make test` | `dv/units/solve` |
 | whole solve task, 24 coefficients, N = 2,048 | 55,345 | | `make test` | `dv/units/adapt`, `solve_nr_captures` |
@@ -407,7 +412,7 @@ These modules are in no layout:
 | the DUC carrier's coefficient select, mixer and gain (`mtp_duc_carrier`) and `mtp_duc` | they are written inside `mtp_duc_carrier`, which also holds two filter rails of about 34,000 cells each, so only a whole carrier would contain them |
 | `mtp_dpd` around the half-band and its branches | one branch alone is 50,231 cells after synthesis, and the unit holds several |
 | the other 15 correlator lanes with their operand selection (`mtp_align_corr`), the other 12 Farrow lanes, `mtp_align_reader`, `mtp_align_power`, `mtp_align_ctrl` and `mtp_align` | the lanes repeat the ones in `align_parts`, and the control modules have no layout yet |
-| Gram accumulation (`mtp_adapt_gram`) | its 16 lanes are written inline with 16 x 22 x 96 accumulator bits in flops (33,792 flops), so no slice can be made by instantiation, and the whole module is far past the size a layout can take here |
+| Gram accumulation (`mtp_adapt_gram` with its 16 `mtp_adapt_gram_lane` instances) | 16 x 22 x 96 accumulator bits in flops (33,792 flops) make the whole module far past the size a layout can take here, and no layout of one lane has been made yet |
 | the solver's sequencer, accumulators, setup (`mtp_adapt_solve_setup`), triangle memories (`mtp_adapt_solve_mem`) and scale multipliers | they are only in the whole solver (`adapt_solve`, 109,383 cells) |
 | `mtp_adapt_basis`, `mtp_adapt_norm`, `mtp_adapt_nmse` and `mtp_adapt` | no layout has been made for them |
 | top levels (`mtp_dfe`, `mtp_chain`, `mtp_lut_wr_merge`, `mtp_rst_tree`, `mtp_rst_sync`) and the four-chain build | far past the size a layout can take here |
