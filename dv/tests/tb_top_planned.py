@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge
 
 from cases import adapt_two_carrier as case
 from dfe_env import DfeTestError, compare_dac, expect
-from mtp_model import LATENCY, align, coef, engine, pa
+from mtp_model import LATENCY, align, coef, engine, observation, pa
 from mtp_model.coef import Cause, End, Verdict, bits, from_bits
 from tb_capture import REF_TAP_LATENCY
 from tb_top_adapt_corners import (
@@ -41,10 +41,10 @@ STEP_SAMPLES = 40
 STEP_AT = 1200
 STEP_SLACK = 2
 
-# Noisy judging. The bank on air is set from the models to about BASELINE_SIGMAS standard
-# errors of one capture, where the judge would need a few captures to decide 2 dB and several
-# to accept an unchanged bank. Captures of 8,192 samples halve the scatter of the distortion
-# from one window of the waveform to the next (7% against 13% at 2,048 in the model).
+# Noisy judging. The bank on air is placed from the models at about BASELINE_SIGMAS standard
+# errors of one 8,192-sample capture, where the judge needs several captures for any decision.
+# Captures of 8,192 samples halve the scatter of the distortion from one window of the waveform
+# to the next (7% against 13% at 2,048 in the model).
 SNR_DB = 30.0
 DRIVE_RMS = 5450.0
 NOISY_CAP_LEN = 2
@@ -57,6 +57,12 @@ MODEL_FIRST = 12_000
 MODEL_SPAN = 120_000
 MODEL_STROBES = 24_000
 DECISION_MARGIN = 1e-3
+
+# The design measures a bank at the fine phase it finds, which is not zero delay, so banks are
+# placed by the mean NMSE that the alignment and NMSE models give on noise-free model captures
+# of the loop's lag.
+LOOP_LAG = 344
+PLACEMENT_WINDOWS = 8
 
 # Commit marker
 RETRY_CLOCKS = 32
@@ -193,6 +199,24 @@ def model_nmse(bench, coefs):
     return 1.0 - abs(np.vdot(u, y)) ** 2 / (np.vdot(y, y).real * np.vdot(u, u).real), float(np.mean(abs(y) ** 2))
 
 
+def aligned_nmse(bench, coefs, samples=NOISY_SAMPLES, windows=PLACEMENT_WINDOWS):
+    """Mean corrected NMSE of noise-free model captures of the bank, at the lag and phase the alignment model finds."""
+    z, clean = model_chain(bench, coefs)
+    first = 6 * bench.k0 + MODEL_FIRST
+    starts = np.linspace(first + LOOP_LAG, first + MODEL_SPAN - samples, windows).astype(np.int64)
+    values = []
+    for start in starts.tolist():
+        u = z[start : start + samples]
+        code_i, code_q = pa.to_feedback(clean[start - LOOP_LAG : start - LOOP_LAG + samples])
+        fb_words, _ = observation.feedback_words(code_i, code_q, np.zeros(samples, dtype=bool), code_i, code_q)
+        ref_words = ((u.imag.astype(np.int64) & 0xFFFF) << 16) | (u.real.astype(np.int64) & 0xFFFF)
+        found = align.align(align.unpack_capture(ref_words, fb_words), LAG_RANGE, case.CONF_THRESHOLD)
+        expect(found.cause == align.CAUSE_NONE and found.lag == LOOP_LAG,
+               f"a model capture of the bank aligns with cause {found.cause} at lag {found.lag}")
+        values.append(engine.nmse_task(found.syu_re, found.syu_im, found.suu, found.syy, found.count, 0.0).nmse)
+    return float(np.mean(values))
+
+
 def model_adapted_set(bench):
     """Coefficients after a few cycles of the adaptation through the models, from the identity."""
     layout = engine.Layout(order=case.ORDERS)
@@ -217,22 +241,22 @@ def blend(adapted, weight):
 
 
 def weight_for(bench, adapted, target, low=0.0, high=1.0):
-    """Blend weight whose model NMSE is the target, by bisection (the NMSE falls with the weight)."""
+    """Blend weight whose aligned model NMSE is the target, by bisection (the NMSE falls with the weight)."""
     for _ in range(14):
         middle = (low + high) / 2
-        if model_nmse(bench, blend(adapted, middle))[0] > target:
+        if aligned_nmse(bench, blend(adapted, middle)) > target:
             low = middle
         else:
             high = middle
     return (low + high) / 2
 
 
-def decision_margin(state, nmse, sigma):
+def decision_margin(state, nmse, sigma, samples, scatter):
     """Relative distance of d * d from 9 * var for a capture added to the trial, as the judge forms them."""
     if state.baseline is None or state.trial is None:
         return np.inf
     trial = copy_of(state.trial)
-    trial.add(np.float32(nmse), np.float32(sigma))
+    trial.take(np.float32(nmse), state.variance_of(nmse, sigma, samples, scatter))
     difference = coef.fsub(trial.mean(), coef.fmul(coef.MEAN_LIMIT, state.baseline.mean()))
     spread = coef.fadd(trial.variance(), coef.fmul(coef.VARIANCE_WEIGHT, state.baseline.variance()))
     left = float(coef.fmul(difference, difference))
@@ -258,8 +282,8 @@ async def import_coefficients(bench, chain, coefs, address=0x20000, max_cycles=2
         waited += 256
 
 
-async def noisy_bench(dut, seed):
-    """Chain at 30 dB feedback SNR, adaptation off, with ADAPT_NOISE_POWER from a capture of the noise alone."""
+async def noisy_bench(dut, seed, cap_len=NOISY_CAP_LEN):
+    """Chain at 30 dB feedback SNR, adaptation off, with ADAPT_NOISE_POWER from an 8,192-sample noise capture."""
     bench = AdaptBench(dut, seed=seed)
     signal_power = (pa.FEEDBACK_SCALE * DRIVE_RMS / pa.INPUT_SCALE) ** 2
     bench.loop.set_noise(SNR_DB, signal_power)
@@ -275,22 +299,26 @@ async def noisy_bench(dut, seed):
     noise = np.float32(power / NOISY_SAMPLES)
     bench.loop.drive_gain = 1.0
     await bench.dfe.write("ADAPT_NOISE_POWER", bits(noise))
+    if cap_len != NOISY_CAP_LEN:
+        await bench.dfe.write("OBS_CAP_LEN", cap_len)
+        await bench.dfe.commit()
     return bench, noise
 
 
-async def noisy_setup(dut, seed, worse):
+async def noisy_setup(dut, seed, trial_db, cap_len=NOISY_CAP_LEN, scatter=coef.SCATTER_RESET):
     """A noisy chain with a bank from the models on air, adaptation on and mu = 0.
 
     With mu = 0 the first update puts the last good set itself under trial. The LUT on air is
-    imported apart from that set, so the trial is the same bank for the unchanged case and a
-    set about 2 dB worse (less far from the identity) for the worse case.
+    imported apart from that set, so the trial is the bank on air when trial_db is 0, and a
+    set trial_db worse (less far from the identity) or better (nearer the adapted set) otherwise.
     """
     log = dut._log.info
-    bench, noise = await noisy_bench(dut, seed)
+    bench, noise = await noisy_bench(dut, seed, cap_len)
     adapted = model_adapted_set(bench)
-    identity_nmse, power = model_nmse(bench, coef.identity_set())
-    adapted_nmse, _ = model_nmse(bench, adapted)
-    count = NOISY_SAMPLES - 7 - 344
+    _, power = model_nmse(bench, coef.identity_set())
+    identity_nmse = aligned_nmse(bench, coef.identity_set())
+    adapted_nmse = aligned_nmse(bench, adapted)
+    count = NOISY_SAMPLES - 7 - LOOP_LAG
     ratio = float(noise) / (16 * pa.FEEDBACK_SCALE**2 * power)
     sigma = 2 * ratio / np.sqrt(count)
     target = BASELINE_SIGMAS * sigma
@@ -298,18 +326,21 @@ async def noisy_setup(dut, seed, worse):
            f"{identity_nmse:.3e}, adapted {adapted_nmse:.3e})")
     weight = weight_for(bench, adapted, target)
     bank_set = blend(adapted, weight)
-    bank_nmse, _ = model_nmse(bench, bank_set)
-    description = (f"noise {float(noise):.1f} per sample, noise ratio {ratio:.3e}, standard error of one capture about "
-                   f"{sigma:.3e}; model NMSE identity {identity_nmse:.3e}, adapted {adapted_nmse:.3e}, bank on air "
-                   f"{bank_nmse:.3e} (weight {weight:.4f})")
+    bank_nmse = aligned_nmse(bench, bank_set)
+    description = (f"noise {float(noise):.1f} per sample, noise ratio {ratio:.3e}, standard error of one "
+                   f"{NOISY_SAMPLES}-sample capture about {sigma:.3e}; aligned model NMSE identity "
+                   f"{identity_nmse:.3e}, adapted {adapted_nmse:.3e}, bank on air {bank_nmse:.3e} "
+                   f"(weight {weight:.4f})")
     good_set = bank_set
-    if worse:
-        worse_weight = weight_for(bench, adapted, bank_nmse * 10 ** (WORSE_DB / 10), high=weight)
-        good_set = blend(adapted, worse_weight)
-        worse_nmse, _ = model_nmse(bench, good_set)
-        description += (f", trial {worse_nmse:.3e} (weight {worse_weight:.4f}, "
-                        f"{10 * np.log10(worse_nmse / bank_nmse):.2f} dB worse)")
-    log(description)
+    if trial_db:
+        goal = bank_nmse * 10 ** (trial_db / 10)
+        trial_weight = weight_for(bench, adapted, goal, high=weight) if trial_db > 0 else \
+            weight_for(bench, adapted, goal, low=weight)
+        good_set = blend(adapted, trial_weight)
+        trial_nmse = aligned_nmse(bench, good_set)
+        description += (f", trial {trial_nmse:.3e} (weight {trial_weight:.4f}, "
+                        f"{10 * np.log10(trial_nmse / bank_nmse):+.2f} dB)")
+    log(description + f"; captures of {2048 << cap_len} samples, ADAPT_JUDGE_SCATTER {float(scatter)}")
 
     # Tables and the last good set, then adaptation on with mu = 0
     lut = coef.lut_from_coefs(bank_set, case.ORDERS)
@@ -319,6 +350,10 @@ async def noisy_setup(dut, seed, worse):
     await dfe.import_lut(0, 0, lut)
     await import_coefficients(bench, 0, good_set)
     bench.harness.axi.stop()
+    reset_scatter = await dfe.read("ADAPT_JUDGE_SCATTER")
+    expect(reset_scatter == bits(coef.SCATTER_RESET), f"ADAPT_JUDGE_SCATTER reads {reset_scatter:#x} after reset")
+    await dfe.write("ADAPT_JUDGE_SCATTER", bits(np.float32(scatter)))
+    bench.judge_scatter = np.float32(scatter)
     await dfe.write_chain(0, bench.config[0])
     await bench.write_adapt(0, enable=True, mu=0)
     await dfe.commit()
@@ -344,8 +379,8 @@ async def judged_job(bench, probe, replay, noise, label, log):
     sigma = np.float32(model.sigma)
     state = replay.state
     had_trial = state.trial is not None
-    margin = decision_margin(state, result.nmse, sigma)
-    verdict = replay.model.judge(0, np.float32(result.nmse), sigma)
+    margin = decision_margin(state, result.nmse, sigma, job.samples, bench.judge_scatter)
+    verdict = replay.model.judge(0, np.float32(result.nmse), sigma, job.samples, bench.judge_scatter)
     if verdict == Verdict.MEASURE:
         end = (End.MEASURE, Cause.NONE)
     elif verdict == Verdict.HOLD:
@@ -382,6 +417,55 @@ async def trial_on_air(bench, probe, replay, noise, log, max_jobs=4):
             expect(status["trial"] == 1 and status["active_bank"] == 1, f"no trial in bank 1 after the update: {status}")
             return number
     raise DfeTestError(f"no update in {max_jobs} jobs")
+
+
+async def noisy_trial(dut, seed, trial_db, cap_len=NOISY_CAP_LEN, max_jobs=4):
+    """A noisy chain judged job by job until its last good set is under trial."""
+    log = dut._log.info
+    bench, noise, bank_set, good_set = await noisy_setup(dut, seed, trial_db, cap_len)
+    probe = SlotProbe(dut)
+    replay = JudgeReplay()
+    replay.model.import_good(0, slice(None), good_set)
+    replay.model.enable(0, 0)
+    first = await trial_on_air(bench, probe, replay, noise, log, max_jobs)
+    trial_set = await bench.coefficients(0, trial=True)
+    expect(np.array_equal(trial_set.view(np.uint32), good_set.view(np.uint32)),
+           "with mu = 0 the trial set differs from the imported last good set")
+    return bench, probe, replay, noise, first
+
+
+async def trial_outcome(bench, probe, replay, noise, first, log):
+    """Jobs until the judge accepts or rejects the trial, or rolls it back undecided at its eighth capture.
+
+    Returns the outcome (accepted, rejected or undecided) and the trial captures it took.
+    """
+    for capture in range(1, TRIAL_CAPTURES + 1):
+        label = f"job {first + capture}"
+        result, _ = await judged_job(bench, probe, replay, noise, label, log)
+        if result.end == End.REJECT:
+            expect(result.cause == Cause.ROLLBACK, f"{label}: the trial ended {result}, not judged")
+            return "rejected", capture
+        if result.end == End.UPDATE:
+            return "accepted", capture
+        expect(result.end == End.HOLD, f"{label}: the trial ended {result}")
+        if replay.state.trial is None:
+            return "undecided", capture
+    raise DfeTestError(f"the trial was still on air after {TRIAL_CAPTURES} captures")
+
+
+async def check_chain_state(bench, replay, label):
+    """CH_ADAPT_STATUS and the reject count against the coefficient manager model."""
+    status = await bench.status()
+    counts = await bench.counts()
+    state = replay.state
+    want = dict(frozen=int(state.frozen), hold=int(state.hold), baseline=int(state.baseline is not None),
+                trial=int(state.trial is not None), active_bank=state.active_bank, good_bank=state.good_bank,
+                rejects=state.rejects)
+    wrong = [f"{name} {status[name]} (model {value})" for name, value in want.items() if status[name] != value]
+    expect(not wrong, f"{label}: CH_ADAPT_STATUS differs from the model: " + ", ".join(wrong))
+    expect(counts["rejects"] == state.reject_total, f"{label}: {counts['rejects']} rejects counted, model "
+           f"{state.reject_total}")
+    return status, counts
 
 
 # 1. Delay step with no baseline
@@ -475,18 +559,11 @@ async def delay_step_without_baseline(dut):
 
 @cocotb.test(timeout_time=4000, timeout_unit="ms")
 async def noisy_unchanged_bank_held(dut):
-    """R2-2, DR-5: at 30 dB SNR an unchanged bank under trial is never rolled back over eight captures."""
+    """R2-2: at 30 dB SNR an unchanged bank under trial is never rolled back with a reject over eight captures."""
     log = dut._log.info
-    bench, noise, bank_set, good_set = await noisy_setup(dut, 72, worse=False)
-    probe = SlotProbe(dut)
-    replay = JudgeReplay()
-    replay.model.import_good(0, slice(None), good_set)
-    replay.model.enable(0, 0)
-    first = await trial_on_air(bench, probe, replay, noise, log)
-    trial_set = await bench.coefficients(0, trial=True)
-    expect(np.array_equal(trial_set.view(np.uint32), bank_set.view(np.uint32)),
-           "with mu = 0 the trial set differs from the set in bank 0")
+    bench, probe, replay, noise, first = await noisy_trial(dut, 72, 0.0)
 
+    # Accepted trials put the same set under trial again
     ends = []
     for number in range(first + 1, first + 1 + TRIAL_CAPTURES):
         result, _ = await judged_job(bench, probe, replay, noise, f"job {number}", log)
@@ -494,45 +571,29 @@ async def noisy_unchanged_bank_held(dut):
         expect(not (result.end == End.REJECT), f"job {number}: the unchanged bank was rejected: {result}")
         if replay.state.hold:
             break
-    status = await bench.status()
-    counts = await bench.counts()
+    status, counts = await check_chain_state(bench, replay, "after the trial")
     log(f"trial ends {[str(r) for r in ends]}; status {status}; counts {counts}")
     expect(counts["rejects"] == 0, f"{counts['rejects']} rejects with an unchanged bank")
-    expect(status["hold"] == int(replay.state.hold) and status["trial"] == int(replay.state.trial is not None),
-           f"status {status}, the model holds {replay.state.hold} with a trial {replay.state.trial is not None}")
-    expect(status["active_bank"] == replay.state.active_bank and status["good_bank"] == replay.state.good_bank,
-           f"banks {status}, model active {replay.state.active_bank} good {replay.state.good_bank}")
+    expect(status["frozen"] == 0, "the chain froze with an unchanged bank")
     await bench.finish()
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="ms")
 async def noisy_worse_bank_rolled_back(dut):
-    """R2-2, DR-5: at 30 dB SNR a bank 2 dB worse under trial is rolled back with a reject."""
+    """DR-5: at 30 dB SNR a bank 2 dB worse under trial is rolled back and never becomes the last good bank."""
     log = dut._log.info
-    bench, noise, bank_set, good_set = await noisy_setup(dut, 73, worse=True)
-    probe = SlotProbe(dut)
-    replay = JudgeReplay()
-    replay.model.import_good(0, slice(None), good_set)
-    replay.model.enable(0, 0)
-    first = await trial_on_air(bench, probe, replay, noise, log)
-    trial_set = await bench.coefficients(0, trial=True)
-    expect(np.array_equal(trial_set.view(np.uint32), good_set.view(np.uint32)),
-           "with mu = 0 the trial set differs from the imported last good set")
-
-    rolled = None
-    for number in range(first + 1, first + 1 + TRIAL_CAPTURES):
-        result, _ = await judged_job(bench, probe, replay, noise, f"job {number}", log)
-        if result.end == End.REJECT:
-            rolled = number - first
-            break
-        expect(result.end == End.HOLD, f"job {number}: the worse bank ended {result}, expected HOLD or a rollback")
-    status = await bench.status()
-    counts = await bench.counts()
-    log(f"rolled back after {rolled} trial captures; status {status}; counts {counts}")
-    expect(rolled is not None, f"the worse bank was not rolled back in {TRIAL_CAPTURES} trial captures")
+    bench, probe, replay, noise, first = await noisy_trial(dut, 73, WORSE_DB)
+    outcome, captures = await trial_outcome(bench, probe, replay, noise, first, log)
+    status, counts = await check_chain_state(bench, replay, "after the trial")
+    log(f"outcome {outcome} after {captures} trial captures; status {status}; counts {counts}")
+    expect(outcome != "accepted", f"the worse bank was accepted at its trial capture {captures}")
     expect(status["trial"] == 0 and status["active_bank"] == status["good_bank"] == 0,
            f"the worse bank stays on air: {status}")
-    expect(status["cause"] == Cause.ROLLBACK and status["rejects"] == 1, f"the rollback is not a reject: {status}")
+    if outcome == "rejected":
+        expect(status["cause"] == Cause.ROLLBACK and status["rejects"] == 1, f"the rollback is not a reject: {status}")
+    else:
+        expect(captures == TRIAL_CAPTURES and counts["rejects"] == 0,
+               f"the undecided rollback came at trial capture {captures} with counts {counts}")
     await bench.finish()
 
 

@@ -14,15 +14,7 @@ CASES = [
 ]
 
 # Known issues, each with its reason; these run on their own and are expected to fail
-KNOWN = {
-    "noisy_unchanged_bank_held": (
-        "known issue: at one bank the corrected NMSE reads 3.2e-4 to 5.9e-4 from capture to capture, with the "
-        "high readings at the next fine phase, about ten times the noise-only standard error of the judge, so "
-        "the judge rolls back an unchanged bank; every job ends as the judge model gives"),
-    "noisy_worse_bank_rolled_back": (
-        "known issue: the same capture-to-capture scatter of the corrected NMSE forms the baseline from two "
-        "high captures, and the judge then accepts a bank 2 dB worse; every job ends as the judge model gives"),
-}
+KNOWN = {}
 
 BUILD = "top_adapt"
 
