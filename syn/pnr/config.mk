@@ -52,18 +52,34 @@ ifeq ($(UNIT),dma)
   export CORE_UTILIZATION = 45
 endif
 
-ifneq ($(filter cfg obs coef,$(UNIT)),)
+ifneq ($(filter cfg obs coef top_logic,$(UNIT)),)
   export VERILOG_TOP_PARAMS = NumChains 4
 endif
 
-# The repair after global routing buffers long nets across the block of eight
-# capture macros, and detailed placement cannot move those buffers out of the
-# macro area (DPL-0036). We skip it here, so slew and timing are repaired only
-# at placement and clock tree synthesis. That run still ended with hold
-# violations at the macro write pins after global routing, so a better macro
-# floorplan is needed before this unit can pass.
+ifeq ($(UNIT),top_logic)
+  export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/keep_reset_tree.tcl
+endif
+
+# The eight capture macros are placed by hand in two columns whose pins face one
+# channel, and the die is sized for them. Left to the macro placer, they formed one
+# block, the repair after global routing put buffers inside it that detailed
+# placement could not legalize (DPL-0036), and without that repair the write data
+# pins of the macros missed hold at BC. The hold margin covers the change from the
+# global routing estimate to the final extraction on these pins.
 ifeq ($(UNIT),cap)
-  export SKIP_INCREMENTAL_REPAIR = 1
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 115.776 356.4
+  export CORE_AREA = 2.16 2.16 113.616 354.24
+  export MACRO_PLACEMENT_TCL = $(PNR_DIR)/cap_macros.tcl
+  export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+  export HOLD_SLACK_MARGIN = 20
+endif
+
+# The first fp_i2f layout missed hold by 0.5 ps at WC on an input port, because
+# the final extraction came out slightly faster than the estimate that the hold
+# repair had brought to zero. The repair now aims for 10 ps.
+ifeq ($(UNIT),fp_i2f)
+  export HOLD_SLACK_MARGIN = 10
 endif
 
 # The NCO quarter-wave tables (256 x 17) and the rsqrt seed table of the solver
