@@ -64,7 +64,9 @@ First review
        whose span touches them, and NMSE is corrected by the feedback noise floor.
      - obs unit test ``obs_dc_marks``, top-level ``screening_saturated_dropped_flatline``
        and ``robustness_noise_and_impairments`` (30 dB SNR, drops, saturation, delay step);
-       align unit tests with marked samples
+       align unit tests with marked samples; top-level ``noisy_worse_bank_rolled_back`` and
+       the worse-bank cases of ``dv/tests/test_top_judge.py`` at 30 dB feedback SNR;
+       ``make judge-sweep`` with mixed captures and its CI subset ``judge_sweep_chains``
    * - DR-6
      - With regularization added first, a single tone passes the small-pivot test.
      - medium
@@ -130,8 +132,11 @@ These cases were found by reading the plan and the requirements after the first 
      - A trial is judged on NMSE averaged over enough captures to resolve 1 dB. Where the
        corrected NMSE is within its own error bound, the coefficients are held without a
        reject.
-     - top-level ``robustness_noise_and_impairments``; coef unit tests ``judge_cases`` and
-       ``judge_boundary``
+     - top-level ``noisy_unchanged_bank_held`` and ``unchanged_bank_until_hold_seed_92`` at 30
+       dB feedback SNR, the other cases of ``dv/tests/test_top_judge.py`` and
+       ``robustness_noise_and_impairments``; ``make judge-scatter`` (the scatter, and the fine
+       search fixed at its cause) and ``make judge-sweep``; coef unit tests ``judge_cases``,
+       ``judge_boundary`` and ``judge_sweep_chains``
    * - R2-3
      - A cross-term branch whose sample delay equals an enabled memory tap duplicates the
        tap's k = 0 basis column, so every solve is singular and the chain freezes.

@@ -79,41 +79,7 @@ failed test in pytest's summary.
 Tests that fail
 ---------------
 
-Two cases of ``dv/tests/test_top_planned.py`` are marked as expected failures, so they do not
-fail CI. Both run the one-chain loop at 30 dB feedback SNR with captures of 8,192 samples and
-mu = 0, so the first update puts the chain's last good set under trial. The bank on air is a
-partly adapted set that the models place at about twelve standard errors of one capture. In
-every job the design agrees with the models: the NMSE is within the engine's bound of the model,
-and the end equals the judge model replayed with the model's standard error. What fails is the
-outcome the judge gives, which the review cases R2-2 and DR-5 expect the other way round.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 26 16 34
-
-   * - case
-     - stimulus
-     - expected
-     - seen
-   * - ``noisy_unchanged_bank_held``
-     - the trial bank equals the bank on air, judged over up to eight captures
-     - never rejected
-     - held twice and accepted at its third capture, and the same set, put under trial again
-       by that job's update, was rolled back with a reject at its first capture (job 6, NMSE
-       5.3e-4 against readings of 3.2e-4 to 3.5e-4 before)
-   * - ``noisy_worse_bank_rolled_back``
-     - the trial is a set 2 dB worse in the models
-     - rolled back with a reject
-     - the baseline formed from readings of 5.9e-4 and 5.7e-4 after a first reading of
-       3.4e-4, and the worse bank was accepted at its second capture (job 5)
-
-The corrected NMSE of one bank scatters from capture to capture far more than the standard
-error that the NMSE task gives the judge, which covers the feedback noise alone (about 2.3e-5
-here). In both runs the high readings come with fine phase 3 and the low ones with phase 2. We
-take the 1/64-sample step of the fine delay, together with the waveform content of each window,
-as the cause. With the alignment model's interpolator on a fractionally delayed copy of the
-model's PA output, neighbouring phases move the NMSE of this signal by 2e-5 to 1.7e-4, which
-is less than the 2.5e-4 seen, so the cause is not settled.
+No test of ``make test`` is marked as an expected failure.
 
 The CFR stage test ``miss_chain_7`` drives bank switches closer together than the stage
 accepts, and it passes when the stage's input check (``a_bank_switch_spacing``) stops it.
@@ -129,6 +95,49 @@ These were found while building and testing the units. None of them makes a test
 
    * - item
      - weakness
+   * - judging at 30 dB feedback SNR
+     - The judge is safe in every cell of ``make judge-sweep`` but decisive only with 8,192-sample
+       captures and a grown baseline. With a baseline of two captures, a bank 2 dB worse is
+       rolled back with a reject in 22% (clean) to 47% (mixed) of chains at 8,192 samples and
+       is otherwise held and rolled back without a reject at its eighth capture. With 2,048
+       samples nearly every trial near its baseline is held to its eighth capture, including a
+       bank 3 dB better at twelve noise standard errors, and forming the baseline took up to
+       seven jobs at the top level. The NMSE task's sigma overstates the noise near the floor
+       by about two to three times, which adds to this. A noise term of (r^2 + 2 r x) / count
+       would roll the 2 dB worse bank back in 93% to 97% of trials with an 8-capture baseline
+       (``make judge-scatter``), and it needs a change of the NMSE task.
+   * - holds instead of freezes
+     - Only a decided rollback counts as a reject, so a chain whose updates are all worse but
+       undecidable holds rather than freezes with its interrupt (review finding J-8).
+   * - low readings in a trial
+     - The scatter term is taken at each capture's own x, so a low outlier shrinks its own
+       variance (review finding J-3). The reviewer's Monte Carlo gives an accept of a trial
+       1.2 dB worse in 2.4e-3 of trials and of one 2 dB worse in 2.3e-4, at 2,048 samples.
+       Taking the term at the baseline mean stalled adaptation after a large improvement, so
+       it was not kept. A capture with dropped samples can also pass screening and read a
+       corrected NMSE of 0, whose variance is then the noise term alone, and in
+       ``robustness_noise_and_impairments`` such readings decided one accept (a harmless
+       update, 0.11 dB better).
+   * - judge sweep and its CI subset
+     - The scatter was measured on one carrier layout, one PA model and two waveform seeds, so
+       c may need a check on other layouts. 32 seeds per cell cannot show a failure rarer than
+       about 1 in 32. The catch of the noise-only judge by ``judge_sweep_chains`` rests on
+       three forbidden decisions in one group of cells (identity baseline, two captures,
+       2,048 samples, mixed captures) and on chains whose baseline never settles, and the model
+       and the unit's reference were written from the same text.
+   * - judge cases at the top level
+     - One seed per case, and ADAPT_JUDGE_SCATTER only at its reset value. The banks are placed
+       from model windows, not from the windows the design captures, and a trial's measured
+       distance from its baseline differed from the placed one by up to 1.5 dB. A decision
+       within 1e-3 of its threshold is not compared with the model. After a chain holds, no
+       test checks that the scheduler skips it or that a software job or a commit clears the
+       hold. The review case ``noisy_unchanged_bank_held`` ends with an undecided rollback, and
+       the hold itself is shown by ``unchanged_bank_until_hold_seed_92``.
+   * - fine score comparison
+     - The alignment unit tests compare the chosen phase with the model, but no test is known to
+       reach a best phase of zero energy or an abort during a score comparison. The comparison
+       module was checked against a wide reference on 20,000 random searches outside the
+       project's tests.
    * - capture writer budgets
      - A writer that has not pushed for four cycles is outside its budget, so the tail of a
        capture always leaves its FIFO. A writer that pushes below full rate is outside its

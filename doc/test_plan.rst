@@ -83,8 +83,11 @@ Unit tests
      - judge cases and their one-ulp edges, damping and LUT entries bit-exact with a NumPy
        reference, bank swap and rollback, three rejects to freeze and unfreeze, aborts in
        every step, a commit change at acceptance, import and readback, reset in a job, random
-       jobs; ``test_coef_judge_constants``: the 1 dB and 2 dB boundaries against a judge
-       written from the specification, failed by a one-ulp change of either constant
+       jobs, and ``judge_sweep_chains``: the 257 chains of the judge sweep's CI subset, every
+       end against the unit's reference and the outcome rule applied to what the unit did;
+       ``test_coef_judge_constants``: the 1 dB and 2 dB boundaries and the capture-length
+       scale against a judge written from the specification, failed by a one-ulp change of
+       any constant
    * - ``dv/units/lut_merge``
      - the top-level LUT write merge against a model from the specification: the manager and
        an import writing at once under per-chain backpressure, every write taken once and in
@@ -190,14 +193,22 @@ Top-level tests
        while the chain holds only a measurement, rejected with DELAY_STEP and counted, and
        the next clean job judged against the earlier measurement alone (R2-1); at 30 dB
        feedback SNR with 8,192-sample captures and mu = 0, an unchanged bank and a bank 2 dB
-       worse under trial, each end against the judge replayed with the model's standard
-       error (R2-2, DR-5, both known issues); a carrier gain commit written while a job's
+       worse under trial, placed by the NMSE the alignment model measures, each end against
+       the judge model replayed with the model's standard error and the scatter written, the
+       unchanged bank never rejected and the worse one never accepted (R2-2, DR-5); a carrier gain commit written while a job's
        capture runs with a trial on air, which rolls the trial back and clears the baseline,
        discards the capture and retries it right after the marker, with no reject and the
        last good bank on air (DR-4); a capture length change while a job owns slot 1, with a
        software capture in its solve step taken at the old length, the Gram inputs and the
        export against the model, no scheduled capture while the length waits, and the next
        job captured at 8,192 samples (DR-7)
+   * - ``dv/tests/test_top_judge.py``
+     - one chain at 30 dB feedback SNR with ADAPT_JUDGE_SCATTER at 0.2: trials of an unchanged
+       bank, banks 0.5, 2 and 4 dB worse and a bank 3 dB better, at 2,048 and 8,192 samples,
+       every job's alignment, NMSE and end against the models; unchanged, slightly worse and
+       better banks never rejected and no freeze, worse banks never accepted and never the
+       last good bank; an unchanged bank judged over seven trials until the baseline holds
+       eight captures and the chain holds
    * - ``dv/model/test_coef_model.py``, ``dv/model/test_pa_model.py``,
        ``dv/model/test_sched_model.py``
      - the coefficient manager model (single-precision rounding, conversion, judging, freeze),

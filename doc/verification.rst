@@ -1105,19 +1105,19 @@ trial before it, accepted it and wrote the next update, so three updates took fo
 ==================  ============  ===============  =====================
 state               ACLR, dBc     ADAPT_CYCLES     job end
 ==================  ============  ===============  =====================
-identity LUT        33.87         65,801           EndMeasure
-after update 1      43.65         76,043           EndUpdate
-after update 2      48.18         76,043           EndUpdate
-after update 3      49.35         76,043           EndUpdate
+identity LUT        33.87         66,267           EndMeasure
+after update 1      43.66         76,509           EndUpdate
+after update 2      48.67         76,509           EndUpdate
+after update 3      50.49         76,509           EndUpdate
 ==================  ============  ===============  =====================
 
 The requirement is at least 45 dBc within three cycles. The ACLR is that of the worse side (the
 100 MHz carrier against its lower adjacent band). ADAPT_CYCLES counts from the capture start to
-the end of the job, so a job with a Gram and a solve of 8 coefficients takes 76,043 clocks,
-of which the alignment with R = 512 is about 65,000. The fine phase that the alignment finds
-moved from 3 to 5 to 7 (in 1/64 sample) over the updates. We think each update also absorbs
-part of the residual fractional delay of its capture, so the NMSE of the robustness test is
-taken at the best delay.
+the end of the job, so a job with a Gram and a solve of 8 coefficients takes 76,509 clocks,
+of which the alignment with R = 512 is about 65,000. The judge needed no more captures per
+cycle than in release 1.0: the three cycles took two jobs, one and one. We think each update
+also absorbs part of the residual fractional delay of its capture, so the NMSE of the
+robustness test is taken at the best delay.
 
 The models alone, through the alignment and engine models and the coefficient manager model,
 reach 36.8, 46.4, 51.3 and 52.2 dBc on periodic band noise (``test_pa_model.py``), so the
@@ -1126,33 +1126,37 @@ ADAPT_NOISE_POWER at 0 every sigma is 0, so the NMSE values that the jobs report
 judging alone. The case replays them through the coefficient manager model and checks each
 job's end and the CH_ADAPT_BASELINE value bit for bit.
 
-In ``robustness_noise_and_impairments`` the noise capture measured 122,713 per sample on the
+In ``robustness_noise_and_impairments`` the noise capture measured 122,529 per sample on the
 16-bit scale against the loop's 118,810, and that value went into ADAPT_NOISE_POWER. The twelve
-jobs ended as below.
+jobs ended as below, with six updates.
 
-===  ==============  ==========================  =====================
-job  impairment      end                         true NMSE, dB
-===  ==============  ==========================  =====================
-1    none            EndMeasure                  -28.33
-2    none            EndUpdate                   -28.33 to -38.41
-3    saturated       EndUpdate                   -38.41 to -43.55
-4    sparse drops    EndUpdate                   -43.55 to -44.15
+===  ==============  ==========================  ===============================
+job  impairment      end                         change of the true NMSE, dB
+===  ==============  ==========================  ===============================
+1    none            EndMeasure
+2    none            EndUpdate                   -10.35
+3    saturated       EndUpdate                   -5.77
+4    sparse drops    EndHold
 5    delay step      EndReject, CauseDelayStep
-6    none            EndUpdate                   -43.71 to -44.75
+6    none            EndUpdate                   -5.91
 7    700 samples     EndReject, CauseConfidence
-8    saturated       EndUpdate                   -44.48 to -44.15
+8    saturated       EndUpdate                   -4.88 (-38.45 to -43.33)
 9    dropped         EndHold
-10   sparse drops    EndHold
+10   sparse drops    EndUpdate                   -0.11 (-44.50 to -44.61)
 11   delay step      EndReject, CauseDelayStep
-12   none            EndUpdate                   -43.04 to -44.24
-===  ==============  ==========================  =====================
+12   none            EndUpdate                   -1.83 (-43.32 to -45.15)
+===  ==============  ==========================  ===============================
 
-The worst committed update made the true NMSE 0.34 dB worse (job 8), against the limit of 1 dB.
-The starting figure of a step is measured again after any job that ended without an update,
-which is why it can differ from the end of the step before. Job 9 ended with EndHold, so its capture passed
-screening. Its drop starts at a random clock up to 2,000 clocks after the request and can miss
-most of the window, so this run does not show a fully dropped capture being rejected. Both
-delay steps were rejected by the alignment.
+Every committed update improved the true NMSE, the least by 0.11 dB (job 10), against the limit
+of a worsening of at most 1 dB (release 1.0: 0.34 dB worse at job 8). The starting figure of a
+step is measured again after any job that ended without an update, which is why it can differ
+from the end of the step before. The captures with sparse drops passed screening and read a
+corrected NMSE of 0 (job 4) and 1.5e-6 (job 9), and the accept of job 10 was decided on such
+readings, whose variance is the noise term alone. That update was harmless, but the judge
+learned nothing about the bank from those readings (see the known issues). The drop of job 9
+starts at a random clock up to 2,000 clocks after the request and can miss most of the window,
+so this run does not show a fully dropped capture being rejected. Both delay steps were
+rejected by the alignment.
 
 In ``four_chains_round_robin_under_export`` the four chains ended their jobs in the order
 0, 1, 2, 3, 0 while 220 exports of the held slot ran back to back, and every export was equal to
@@ -1356,6 +1360,73 @@ against the unit's reference and applies the outcome rule to what the unit did.
 passes only if that case then fails with at least one forbidden decision. It does: 91 of the
 257 chains break the rule, among them the three forbidden decisions above. That catch rests on
 three seeds of one group of cells, and the rest of it on chains that never reach their trial.
+
+Judge cases at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two review cases R2-2 and DR-5 (``dv/tests/tb_top_planned.py``) and the cases of
+``dv/tests/tb_top_judge.py`` run the judge in the one-chain loop at 30 dB feedback SNR. Each
+case measures ADAPT_NOISE_POWER from one 8,192-sample capture of the noise alone, checks that
+ADAPT_JUDGE_SCATTER reads its reset value and writes 0.2 to it, and puts a bank on air that
+is a blend of the identity and a set adapted through the models. We place that bank at twelve
+standard errors of one 8,192-sample capture (about 2.7e-4) by the mean corrected NMSE of eight
+noise-free model captures, taken through the alignment and NMSE models at the loop's lag of
+344. The design measures at the fine phase it finds, so the NMSE of the model at zero delay is
+not the right yardstick. With mu = 0 the first update puts the imported last good set under
+trial, so the trial is the bank on air itself or a set placed the same way a given number of
+dB away from it.
+
+Every job is checked against the models. The alignment result and streams must equal the
+alignment model on the words of the slot, the NMSE must be within the engine's bound of the
+NMSE task, and the end must equal the coefficient manager model, replayed with the model's
+sigma, the slot's length and the scatter the test wrote. A decision within 1e-3 of its
+threshold is not compared, and none was. A case runs until the judge accepts or rejects the
+trial, or rolls it back undecided at its eighth capture, and then compares CH_ADAPT_STATUS and
+the reject count with the model. The outcome must follow the rule of its bank.
+
+==========================================  ===========================================================
+trial bank                                  rule
+==========================================  ===========================================================
+unchanged, 0.5 dB worse, 3 dB better        never rejected, and the chain never freezes
+2 dB or 4 dB worse                          rejected or rolled back undecided, never accepted, and
+                                            never the last good bank
+==========================================  ===========================================================
+
+The outcomes below were measured by these cases, which ``make test`` runs, with one seed each.
+The last column is the trial's mean against the baseline's mean, as the judge held them at the
+end.
+
+=========================================  =======  ========  ====  ==========================  ========
+case                                       samples  trial     jobs  outcome                     measured
+=========================================  =======  ========  ====  ==========================  ========
+``unchanged_bank_seed_81``                 2,048    0 dB      11    undecided at capture 8      -0.01 dB
+``unchanged_bank_seed_82``                 2,048    0 dB      15    undecided at capture 8      +1.13 dB
+``slightly_worse_bank_seed_83``            2,048    +0.5 dB   11    undecided at capture 8      +0.08 dB
+``slightly_worse_bank_seed_84``            2,048    +0.5 dB   12    undecided at capture 8      +0.62 dB
+``worse_bank_seed_85``                     2,048    +2 dB     10    undecided at capture 8      +1.77 dB
+``worse_bank_seed_86``                     2,048    +2 dB     10    undecided at capture 8      +1.30 dB
+``better_bank_seed_87``                    2,048    -3 dB     10    undecided at capture 8      -2.78 dB
+``better_bank_seed_88``                    2,048    -3 dB     11    undecided at capture 8      -1.49 dB
+``worse_bank_long_captures_seed_89``       8,192    +2 dB     10    undecided at capture 8      +2.02 dB
+``much_worse_bank_long_captures_seed_91``  8,192    +4 dB     3     rejected at capture 1       +4.04 dB
+``better_bank_long_captures_seed_90``      8,192    -3 dB     3     accepted at capture 1       -2.49 dB
+``noisy_unchanged_bank_held``              8,192    0 dB      10    undecided at capture 8
+``noisy_worse_bank_rolled_back``           8,192    +2 dB     10    undecided at capture 8
+=========================================  =======  ========  ====  ==========================  ========
+
+``unchanged_bank_until_hold_seed_92`` goes on after the first trial. Each undecided trial
+lets the next job add one capture to the baseline, so the baseline grew from two captures to
+eight over seven trials of the unchanged bank, none rejected, and the chain held after 64 jobs.
+
+With 2,048-sample captures and a baseline of two captures, every trial ended undecided,
+including those of the bank 3 dB better, because the two baseline captures carry most of the
+variance. Accepting a trial within eight captures then needs one about 3 dB better on
+average. A chain near the
+floor therefore grows its baseline before it accepts anything at this length. At 8,192 samples
+the judge decided the 4 dB worse and 3 dB better banks at their first capture, while the 2 dB
+worse bank stayed undecided against a baseline of two captures. Forming a baseline at 2,048
+samples took up to seven jobs (``unchanged_bank_seed_82``), because successive readings of one
+bank fell more than 1 dB apart.
 
 Formal proofs
 -------------
