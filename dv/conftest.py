@@ -2,6 +2,12 @@ import os
 import sys
 from pathlib import Path
 
+# OpenBLAS starts a thread per core for every small vector operation. Beside other workers a
+# 32,768-sample NMSE took 86 ms instead of 0.25 ms, so the tests and their simulators keep to
+# one thread each. This is set before numpy is first imported.
+for name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(name, "1")
+
 DV = Path(__file__).resolve().parent
 for sub in ("", "model", "harness"):
     path = str(DV / sub)
