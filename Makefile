@@ -57,8 +57,8 @@ synth:
 	exit $$status
 
 # Unit layouts, one ORFS run per unit under $(BUILD)/pnr/<unit>
-PNR_UNITS ?= cfr_generator dma out duc_nco dpd_hb
-PNR_SYNTH_UNITS ?= cap obs cfg coef duc_fir cfr_parts align_parts solve_fp dpd_branch adapt_solve
+PNR_UNITS ?= cfr_generator dma out duc_nco dpd_hb obs top_logic fp_i2f
+PNR_SYNTH_UNITS ?= cap cfg coef duc_fir cfr_parts align_parts solve_fp dpd_branch adapt_solve
 NUM_CORES ?= 3
 PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$* \
   WORK_HOME=$(abspath $(BUILD))/pnr/$* NUM_CORES=$(NUM_CORES)

@@ -14,17 +14,18 @@ Features not built
    * - item
      - state
    * - Unit layouts (``make pnr``)
-     - Five layouts pass (one CFR pulse generator, the AXI manager, the output stage, the
-       carrier NCO and the DPD half-band). The capture memory with its eight macros missed
-       twice, the second time with -35.8 ps of hold slack at BC on macro write-data pins
-       after global routing (best figures after clock tree synthesis in the first run: setup
-       131.8 ps, hold 3.6 ps). It needs a macro floorplan with channels for the repair
-       buffers. The observation path was stopped in detailed routing (after global routing:
-       setup 175.5 ps, hold 9.9 ps). The register file, the coefficient manager, a DUC filter
-       rail, the CFR peak engine with clipper and pulse store, an alignment lane with the
-       Farrow filter and the solver's floating-point lane are synthesized only, and one DPD
-       branch and the whole solver are too large for this machine. The README, section Place
-       and route, lists every module that no layout contains, with the reason.
+     - Eight layouts pass (one CFR pulse generator, the AXI manager, the output stage, the
+       carrier NCO, the DPD half-band, the observation path, the top level's reset tree with
+       the LUT write merge, and the integer-to-float converter in its release 1.0 form). The
+       capture memory with its new hand-placed floorplan passed global routing (setup 89.2 ps,
+       hold 20.1 ps) and was stopped in detailed routing to free memory for a CI run. It
+       needs one detailed routing run with about 10 GB free, and its 2,041 hold buffers point
+       to a clock tree with a buffer at each macro. The register file (of release 1.0), a DUC
+       filter rail and the CFR peak engine with clipper and pulse store are globally routed
+       only. The coefficient manager, an alignment lane with the Farrow filter and the
+       solver's floating-point lane are synthesized only, and one DPD branch and the whole
+       solver are too large for this machine. The README, section Place and route, lists
+       every module that no passing layout contains, with the reason.
    * - Gate-level checks on the one-chain netlist (``make gl-reset``, ``make gl-sim``)
      - Not run on the whole one-chain netlist (1,899,939 cells), because at about 16 GB
        (Verilator) and 11 GB (Icarus) per million gate-level cells it needs about 30 GB and
@@ -64,10 +65,12 @@ Continuous integration time
 ---------------------------
 
 ``.ci/run`` holds coverage and the proofs and aims at half an hour. On a clean clone with an
-empty HOME and 8 cores it took 2,647 seconds and ended with 350 passed and 0 failed. The
-longest tests are the four-chain adaptation test, the four-chain model comparison and the
-closed-loop tests, which share their builds. The aim is missed, and no test or mutant was
-dropped to meet it.
+empty HOME and 8 cores it took 1,289 seconds and ended with 374 passed and 0 failed, while two
+of the cores ran another CI run, so the aim is met. On 2 cores (``taskset -c 0,1``) only a copy
+of the work tree taken before the last judge fixes has run, in 4,555 seconds after the setup,
+and it ended with 372 passed and 2 failed, both from judge changes that were half done in that
+copy. The final tree has not been timed on 2 cores, so the figure that matters for a 2-core
+CI machine is still to be measured.
 
 In an earlier run on a machine shared with two layout runs and the four-chain timing, mutant
 M02 ran into the mutant runner's 20-minute wall-clock limit, and the model's speed test failed

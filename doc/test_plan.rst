@@ -266,24 +266,24 @@ clean clone (135 coverage files merged). Every one of the 73 cover points was hi
      - branches
      - branches, %
    * - adapt
-     - 1,000 / 1,011
+     - 1,001 / 1,012
      - 98.9
-     - 402 / 407
+     - 404 / 409
      - 98.8
    * - align
-     - 633 / 639
-     - 99.1
-     - 219 / 223
-     - 98.2
+     - 736 / 758
+     - 97.1
+     - 259 / 264
+     - 98.1
    * - cap
      - 158 / 158
      - 100.0
      - 59 / 59
      - 100.0
    * - cfg
-     - 737 / 741
+     - 747 / 751
      - 99.5
-     - 280 / 287
+     - 290 / 297
      - 97.6
    * - cfr
      - 313 / 313
@@ -291,14 +291,14 @@ clean clone (135 coverage files merged). Every one of the 73 cover points was hi
      - 115 / 115
      - 100.0
    * - coef
-     - 690 / 697
+     - 724 / 731
      - 99.0
-     - 318 / 321
+     - 343 / 346
      - 99.1
    * - common
-     - 637 / 638
+     - 631 / 632
      - 99.8
-     - 370 / 371
+     - 366 / 367
      - 99.7
    * - dma
      - 251 / 251
@@ -331,9 +331,9 @@ clean clone (135 coverage files merged). Every one of the 73 cover points was hi
      - 14 / 16
      - 87.5
    * - total
-     - 5,295 / 5,329
-     - 99.4
-     - 2,176 / 2,201
+     - 5,437 / 5,487
+     - 99.1
+     - 2,249 / 2,275
      - 98.9
 
 The top level is the lowest unit, with two of its branches missed, and no exclusion was added

@@ -23,15 +23,14 @@ AXI4.
                                   ADAPT (basis, Gram, Cholesky) --> COEF (judge, damp, LUT)
 ```
 
-This is release 1.0 of the block (`CHANGELOG.md`). Every unit runs at the top level, and the
-carrier-to-DAC latency is 688 clocks in every mode
-the tests run. `doc/known_issues.rst` lists what is not built, not measured or not met, with
-the reason for each. Two review cases at 30 dB feedback SNR fail and are marked as expected
-failures: the judge rolled back an unchanged bank and accepted one 2 dB worse, because the
-corrected NMSE of one bank scatters from capture to capture more than the judge allows for.
-Most units have no finished layout, the gate-level checks ran on part of the one-chain netlist only
-(sections Synthesis, Place and route and Gate-level checks), and the CI run takes longer
-than its aim of half an hour.
+This is release 1.0 of the block (`CHANGELOG.md`) with the changes since: a fine delay
+search that minimizes the NMSE, a judge that allows for the scatter of the NMSE from capture to
+capture, one shared rounding stage for the floating-point units, a Gram lane module and a
+faster CI run. Every unit runs at the top level, and the carrier-to-DAC latency is 688 clocks
+in every mode the tests run. `doc/known_issues.rst` lists what is not built, not measured or
+not met, with the reason for each. Most units have no finished layout, and the gate-level
+checks ran on part of an earlier one-chain netlist only (sections Synthesis, Place and route
+and Gate-level checks).
 
 ## Features
 
@@ -135,8 +134,11 @@ specification's limit or says that none is set.
 |---|---|---|---|---|
 | CFR PAR at 0.01% CCDF, two NR carriers, four chains | <= 7.0 dB | 6.87 dB | `make test` | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
 | EVM per carrier after CFR | <= 3% | 1.53 to 2.45% | `make test` | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
-| ACLR after three adaptation cycles, two NR carriers through the CFR, 2,048-sample captures | >= 45 dBc | 49.35 dBc (33.87 before, then 43.65 and 48.18) | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
-| worst true NMSE step of a committed update at 30 dB feedback SNR with saturated, dropped and misaligned captures | <= 1 dB worse | 0.34 dB worse, over 12 jobs with 6 updates | `make test` | `dv/tests/test_top_adapt.py`, `robustness_noise_and_impairments` |
+| ACLR after three adaptation cycles, two NR carriers through the CFR, 2,048-sample captures | >= 45 dBc | 50.49 dBc (33.87 before, then 43.66 and 48.67), the three cycles in two jobs, one and one as in release 1.0 | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
+| worst true NMSE step of a committed update at 30 dB feedback SNR with saturated, dropped and misaligned captures | <= 1 dB worse | every update better, the least by 0.11 dB, over 12 jobs with 6 updates | `make test` | `dv/tests/test_top_adapt.py`, `robustness_noise_and_impairments` |
+| judge at 30 dB feedback SNR, review cases R2-2 and DR-5 (8,192-sample captures) | no committed update worse by more than 1 dB, no unchanged bank rejected | unchanged bank and bank 2 dB worse both rolled back without a reject at their eighth capture, none accepted | `make test` | `dv/tests/test_top_planned.py`, `noisy_unchanged_bank_held` and `noisy_worse_bank_rolled_back` |
+| judge at 30 dB feedback SNR, top-level cases | the same | 12 cases: no unchanged, 0.5 dB worse or better bank rejected, no worse bank accepted, 3 dB better accepted and 4 dB worse rejected at their first 8,192-sample capture, the rest undecided at the eighth | `make test` | `dv/tests/test_top_judge.py` |
+| judge sweep on model captures, 96 cells of 32 seeds | no 2 dB worse bank accepted, no unchanged or better bank rejected, no freeze | every cell passes; the noise-only judge fails 34 cells | `make judge-sweep` | `dv/model/judge_sweep.py` |
 | capture samples lost at full load | none | none | `make test` | `dv/tests/test_top_capture.py`, `full_load_window_256` and `full_load_window_4096` |
 | export share per regulator window at full load | within 2% of the window | exactly the budget in 20 windows of 256 and 5 of 4,096 | `make test` | `dv/tests/test_top_capture.py`, `full_load_window_256` and `full_load_window_4096` |
 | capture samples lost and export share, alignment job beside full-load export | none lost, share within 2% | none lost, share within 1 word of the budget per window | `make test` | `dv/tests/test_top_align.py` |
@@ -148,16 +150,17 @@ specification's limit or says that none is set.
 | DUC passband ripple, worst class | <= 0.1 dB (specification) | 0.041 dB (class 3) | `make test` | `dv/units/duc`, `filter_response` |
 | NCO spurs | <= -80 dBc (specification) | -98.0 dBc | `make test` | `dv/units/duc`, `nco_spurs` |
 | image rejection at the DAC port | none set (test limit: the class 3 table figure) | 71.7 dB | `make test` | `dv/tests/test_top_transmit.py`, `image_rejection_and_nco_spurs` |
-| adaptation job, capture start to job end (ADAPT_CYCLES), 8 coefficients | none set | 76,043 clocks per update job, 65,801 for the first (measure only) | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
-| line and branch coverage, four-chain RTL | 90% each | 99.4% of lines, 98.9% of branches | `make coverage` | `.ci/run` on a clean clone |
+| adaptation job, capture start to job end (ADAPT_CYCLES), 8 coefficients | none set | 76,509 clocks per update job, 66,267 for the first (measure only) | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
+| line and branch coverage, four-chain RTL | 90% each | 99.1% of lines, 98.9% of branches | `make coverage` | `.ci/run` on a clean clone |
 | cover points of the test plan | every point hit | 73 of 73 | `make coverage` | `.ci/run` on a clean clone |
 | proofs and their deliberate test bugs | every proof holds, every test bug fails | 6 proofs hold, 6 test bugs caught | `make formal` | `.ci/run` on a clean clone |
 | mutants | each killed, proved equivalent or waived (at most two) | 26 killed, 2 equivalent (M10, M17), 2 waived (M12, M26) | `make mutants` | `.ci/run` on a clean clone |
-| CI time, 8 cores | half an hour | 2,647 s (not met) | `bash .ci/run` | a clean clone with an empty HOME |
+| CI time, 8 cores | half an hour | 1,289 s, 374 passed and 0 failed (two of the cores ran another CI run at the time) | `bash .ci/run` | a clean clone with an empty HOME |
+| CI time, 2 cores | well inside two hours | 4,555 s after the setup, on a copy of the work tree taken before the last judge fixes, which ended 372 passed and 2 failed; the final tree has not been run on 2 cores | `taskset -c 0,1 bash .ci/run` | a copy of the work tree with an empty HOME |
 | setup slack before layout at 2.713 ns, worst unit | not negative | 835 ps (CFR) | `make timing` | section Synthesis |
 | synthesis, one chain and four chains | none set | 1,899,939 and 4,862,959 cells, 27 and 54 macros | `make synth` | section Synthesis |
 | setup slack of each linked build at 2.713 ns, paths between units included | not negative | 726.4 ps in both builds (alignment into the engine) | `make synth` | section Synthesis |
-| unit layouts: routed, no DRC, no negative slack at either corner | every unit | 5 layouts pass (`cfr_generator`, `dma`, `out`, `duc_nco`, `dpd_hb`); `cap` missed twice (hold -35.8 ps at BC after global routing), `obs` stopped in detailed routing, 8 more synthesized only | `make pnr`, `make pnr-report` | section Place and route |
+| unit layouts: routed, no DRC, no negative slack at either corner | every unit | 8 layouts pass (`cfr_generator`, `dma`, `out`, `duc_nco`, `dpd_hb`, `obs`, `top_logic`, `fp_i2f`, the last of release 1.0's form of the converter); `cap` with its new floorplan stopped in detailed routing (after global routing setup 89.2 ps, hold 20.1 ps), `cfg`, `duc_fir` and `cfr_parts` globally routed only, 5 more synthesized only | `make pnr`, `make pnr-report` | section Place and route |
 
 The step counts below were measured in the unit tests, in the configuration named. The
 estimates are those of the specification where it gives one.
@@ -208,10 +211,21 @@ of `rtl/` and run against its test (`make mutants`). In the CI run of this relea
 killed, M10 and M17 survived and are proved equivalent by eqy (`dv/mutants_equiv`), and M12
 and M26 survived and are waived with their reasons.
 
-`.ci/run` on a clean clone with an empty HOME and 8 cores ended with 350 passed and 0 failed
-in 2,647 s. The instrumented test run took 2,608 s, with 316 tests passed and the 2 expected
-failures of the known-issues list. Coverage reached 99.4% of lines (5,308 of 5,342) and
-98.9% of branches (2,186 of 2,210), every cover point was hit, and all 12 proof runs passed.
+`.ci/run` on a clean clone with an empty HOME and 8 cores ended with 374 passed and 0 failed
+in 1,289 s, while a second CI run held two of the cores. The instrumented test run took
+1,266 s, with all 340 tests passed and no expected failure. Coverage reached 99.1% of lines
+(5,437 of 5,487) and 98.9% of branches (2,249 of 2,275), every cover point was hit, all 12
+proof runs passed, and the mutants ended as above.
+
+The run got faster than release 1.0's 2,647 s without dropping or shortening any check. Tests
+that use the same top level, sources and options now share one Verilator build (release 1.0
+built the four-chain top three times and the one-chain top three times), large generated
+functions are split so that g++ compiles them in parallel and in minutes, only the signals
+that tests read are public, so Verilator can optimize the rest, and the tests start longest
+first from a committed table of measured durations (`dv/durations.tsv`). Each mutant first
+runs against the quickest test case that catches it (`dv/mutants_nodes.tsv`) and falls back
+to its whole test file. NumPy's BLAS keeps to one thread per worker. `.ci/run` sizes its test
+workers from the cores and the free memory.
 
 ## Synthesis
 
@@ -337,9 +351,9 @@ with its extracted parasitics and writes the worst slack of each path group per 
 `make pnr-report` (`syn/pnr_report.py`) reads these reports into the table below and fails
 on a miss or on a report it cannot read.
 
-Five layouts have finished, and all five pass. The table is the output of
-`make pnr-report` with the default `PNR_UNITS`. Cells and area leave out the filler cells, and
-the run time is the sum of the flow's stages on a shared machine.
+Eight layouts have finished, and all eight pass. The table is the output of
+`make pnr-report` with the default `PNR_UNITS`. Cells and area leave out the filler cells,
+and the run time is the sum of the flow's stages on a shared machine.
 
 | unit | cells | macros | area (µm²) | routed nets | DRC | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | run time (min) | result |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -348,74 +362,118 @@ the run time is the sum of the flow's stages on a shared machine.
 | out | 24,579 | 0 | 2,991.3 | 23,837 | 0 | 811.2 | 4.6 | 1464.3 | 4.4 | 130 | pass |
 | duc_nco | 4,867 | 0 | 554.4 | 4,545 | 0 | 925.5 | 11.6 | 1372.8 | 5.1 | 33 | pass |
 | dpd_hb | 10,655 | 0 | 1,537.1 | 9,942 | 0 | 683.8 | 2.7 | 776.2 | 5.3 | 39 | pass |
+| obs | 33,829 | 0 | 4,399.8 | 32,582 | 0 | 213.3 | 13.4 | 522.1 | 5.3 | 113 | pass |
+| top_logic | 505 | 0 | 47.8 | 539 | 0 | 425.5 | 23.3 | 668.1 | 10.2 | 5 | pass |
+| fp_i2f | 1,332 | 0 | 169.3 | 1,230 | 0 | 916.2 | 13.4 | 1381.2 | 11.4 | 9 | pass |
 
 The `cfr_generator` layout holds one CFR pulse generator (`mtp_cfr_generator`), the module
 with the least setup slack before layout (`make timing`). The `dma` layout holds the AXI
 manager (`mtp_dma`) with the parameters of the four-chain build, `out` holds the output stage
 of one chain (`mtp_out` with `mtp_out_power`), `duc_nco` the carrier NCO (`mtp_duc_nco`) and
-`dpd_hb` the DPD half-band (`mtp_dpd_hb`). The hold slack is small everywhere (2.7 ps at
-least), because the flow repairs hold only up to zero and the 10 ps of hold uncertainty are
-already counted in it.
+`dpd_hb` the DPD half-band (`mtp_dpd_hb`). The `obs` layout holds the observation path
+(`mtp_obs` with its DC, screen, power and ratio modules) with the parameters of the
+four-chain build. Its detailed router needed 9.8 GB and about 90 minutes, and it started
+from 4,994 violations and ended with none. The `fp_i2f` layout holds the integer to
+floating-point converter of the engine's normalizer and NMSE units (`mtp_fp_i2f`).
+
+Every layout of this table ran on the RTL of release 1.0. Since then `mtp_fp_i2f` shares its
+last stage with the other floating-point units (`mtp_fp_round`), so its layout is of the
+earlier form of that module and needs a new run. The RTL of `obs`, `top_logic` and the five
+older layouts has not changed since. `syn/pnr/mtp_pnr_gram_lane.sv` wraps one Gram lane for
+a layout that has not run yet.
+
+The `top_logic` layout holds the top level's own logic in a wrapper: the reset synchronizer,
+the reset tree with the four-chain parameters (8 unit leaves, 6 leaves per chain) and the
+LUT write merge, which is reset from the top level's leaf as in `mtp_dfe`. Synthesis would
+merge the alike flops of the tree into one flop per stage, so the layout marks them `keep`
+(`syn/pnr/keep_reset_tree.tcl`, as `make synth` does), and all 47 flops remain. Its
+`asynchronous` path group times recovery and removal of every tree flop from the reset
+port and of the merge flop from its leaf. The least removal slack is that of the merge flop
+(10.2 ps at BC). The leaves leave the layout through output ports under the usual port
+budget, so the wires from a leaf to the reset pins of its unit are still in no layout.
+
+The hold slack is small everywhere (2.7 ps at least), because the flow repairs hold only up
+to zero and the 10 ps of hold uncertainty are already counted in it. The first `fp_i2f` run
+missed by 0.47 ps at WC on the path from input `scale[4]` to `scale_q[0][4]`, because the
+final extraction came out slightly faster than the estimate the repair had worked on. So
+`fp_i2f` repairs hold up to 10 ps (`HOLD_SLACK_MARGIN`), and `cap` up to 20 ps.
 
 The other layouts have not finished. Their cell counts and areas come from the flow's own
-synthesis (stage 1, `make pnr-synth-<unit>`), before placement and buffering, and
-`make pnr-synth-report` prints them. A layout of more than about 40,000 cells does not fit
-beside a second run on this 23 GB machine, because the detailed router alone took 7 GB for
-`out` and over 9 GB for `obs`.
+synthesis (stage 1), before placement and buffering, and `make pnr-synth-report` prints
+them. Where global routing has run, the slacks are the flow's estimate after global
+routing (the worst over both corners, from `5_global_route.rpt`), before detailed routing
+and the final extraction.
 
 | layout | modules | cells after synthesis | macros | area after synthesis (µm²) | state |
 |---|---|---:|---:|---:|---|
-| `cap` | capture memory with its eight macros and the arbiter (`mtp_cap`, `mtp_cap_arb`, `mtp_cap_slots`) | 23,615 | 8 | 25,437.2 | missed twice (below) |
-| `obs` | observation path (`mtp_obs` with its DC, screen, power and ratio modules), four-chain parameters | 31,576 | 0 | 4,224.6 | stopped in detailed routing |
-| `cfg` | register file and scheduler (`mtp_cfg` with its commit, events, banks, adapt and sched modules), four-chain parameters | 35,562 | 0 | 5,167.9 | synthesized only |
+| `cap` | capture memory with its eight macros and the arbiter (`mtp_cap`, `mtp_cap_arb`, `mtp_cap_slots`) | 23,615 | 8 | 25,437.2 | stopped in detailed routing (below), after global routing setup 89.2 ps and hold 20.1 ps |
+| `cfg` | register file and scheduler (`mtp_cfg` with its commit, events, banks, adapt and sched modules), four-chain parameters | 35,562 | 0 | 5,167.9 | globally routed from release 1.0's register file, which has one more register now, after global routing setup 157.7 ps and hold 10.3 ps |
+| `duc_fir` | one rail of the DUC polyphase filter (`mtp_duc_fir`) | 33,962 | 0 | 4,285.7 | globally routed, after global routing setup 67.8 ps and hold 15.5 ps |
+| `cfr_parts` | CFR peak engine, clipper and one pulse store with its two macros (`mtp_cfr_peak`, `mtp_cfr_clip`, `mtp_cfr_pulse_store`) | 40,785 | 2 | 9,392.4 | globally routed, after global routing setup 87.3 ps and hold 6.2 ps |
 | `coef` | coefficient manager (`mtp_coef` whole), four-chain parameters | 35,144 | 4 | 5,814.0 | synthesized only |
-| `duc_fir` | one rail of the DUC polyphase filter (`mtp_duc_fir`) | 33,962 | 0 | 4,285.7 | stopped in global routing in an earlier run |
-| `cfr_parts` | CFR peak engine, clipper and one pulse store with its two macros (`mtp_cfr_peak`, `mtp_cfr_clip`, `mtp_cfr_pulse_store`) | 40,822 | 2 | 9,391.5 | synthesized only |
 | `align_parts` | one correlator lane (`mtp_align_lane`) and the Farrow interpolator with 4 of its 16 lanes | 36,590 | 0 | 5,007.1 | synthesized only |
 | `solve_fp` | the solver's complex multiply-subtract lane (`mtp_adapt_solve_mac`) and reciprocal square root (`mtp_fp_rsqrt`) | 34,772 | 0 | 4,443.7 | synthesized only |
 | `dpd_branch` | one DPD actuator branch (`mtp_dpd_branch`) | 50,231 | 0 | 6,346.1 | synthesized only, too large for this machine |
 | `adapt_solve` | the whole Cholesky solver (`mtp_adapt_solve`) | 109,383 | 6 | 15,663.2 | synthesized only, too large for this machine |
 
-The Farrow interpolator of `align_parts` is reduced through its `Lanes` parameter. Its front
-end does not depend on the lane count, and every Horner lane is a copy of the others. With all
-16 lanes the same wrapper came to 100,610 cells after synthesis.
+Each of `cfg`, `duc_fir` and `cfr_parts` stopped at the start of detailed routing, so that
+only one large detailed router ran at a time, and `make pnr-<unit>` continues from the
+saved global route. The detailed router of a layout of about 30,000 cells needs 7 to 10 GB
+(`out` 7 GB, `obs` 9.8 GB), so two of them do not fit beside the tests on this machine.
 
-Three settings in `syn/pnr/config.mk` apply to single units. The NCO quarter-wave tables
-(256 x 17) and the rsqrt seed table (256 x 34) are constant ROMs that map to logic, but the
-flow's RAM size check counts them, so `duc_nco`, `solve_fp` and `adapt_solve` raise
-`SYNTH_MEMORY_MAX_BITS` to 8,704. In the first `cap` run, the repair after global routing
-buffered long nets across the block of eight macros, and detailed placement could not move
-five of those buffers out of the macro area (DPL-0036). So `cap` skips that repair
-(`SKIP_INCREMENTAL_REPAIR`), and its slew and timing are repaired only at placement and clock
-tree synthesis.
+### Capture memory
 
-The second `cap` run did not pass either. After global routing it had 108.8 ps of setup slack
-but -35.8 ps of hold slack at BC on 7 endpoints, all write data pins of the macros, whose clock
-pins sit at the end of long clock wires (about 226 ps of wire delay at BC against a 50 ps macro
-hold time). It also left 7 slew violations. It was stopped in detailed routing, so these are
-figures after global routing, not after the final extraction. The best figures of `cap` are
-those after clock tree synthesis in the first run: 131.8 ps of setup and 3.6 ps of hold slack,
-with the worst setup path the recovery check of the reset input. A third attempt needs a
-floorplan in which the repair buffers can be legalized, for example macros placed by hand
-with channels between them, rather than skipping the repair.
+The eight `fakeram7_256x256` macros of `cap` have every pin on their west edge. Left to the
+macro placer, they formed one block, and the repair after global routing put buffers
+inside it that detailed placement could not legalize (DPL-0036). So we place them by hand
+(`syn/pnr/cap_macros.tcl`) in two columns of four, the left column mirrored, with all pins
+facing one channel of standard cells between the columns. The rows of macros are 88.56 µm
+apart, a multiple of 2.16 µm, so the macro pins stay on the M4 tracks and the macros on the
+row grid. The die is 115.8 µm by 356.4 µm with a 45 µm channel, and the 1,707 ports are
+placed on its top and bottom edges only, because M4 pins on the side edges would sit
+behind the macros. The repair after global routing now runs again.
 
-The `obs` run was stopped in the first optimization iteration of detailed routing (3,867
-violations left at 30 % of the iteration), to free memory for the four-chain timing run. In
-the flow's estimate after global routing it had 175.5 ps of setup and 9.9 ps of hold slack,
-with no slew violation.
+The clock tree drives the macro clock pins through a separate branch, in which one buffer
+drives the clock pins of four macros over a long wire (243 ps of wire delay and 575 ps of
+slew at the pin at BC). So at BC the macro clock arrives about 130 ps after the clock of the
+write-data registers, and the macro adds 50 ps of hold time. The hold repair after clock
+tree synthesis found 1,003 endpoints below its 20 ps target, and the endpoints its log names
+are nearly all macro write-data pins. It inserted 2,041 buffers, and the repair after global
+routing added 24 more. After global routing no setup, hold, slew or capacitance check
+failed. The worst setup path runs from port `arb_cfg[67]` through the arbiter to port
+`adapt_req_ready` (89.2 ps), and the worst hold path from `access_wdata_q[202]` to a write
+pin of macro 6 (20.1 ps at BC). A clock tree with a buffer at each macro would need far
+fewer hold buffers, and we have not tried one yet.
 
-These modules are in no layout:
+Detailed routing has not finished. A first run with a 133 µm channel (die 204.1 µm by
+356.4 µm) reached 21.3 GB in the first iteration of the detailed router and was stopped.
+The detailed router's memory seems to follow the row area here, perhaps because the M1 and
+M2 power rails and their vias cover every row (4.7 million V1 shapes in that run, 1.5 million
+with the 45 µm channel and 1.1 million for `obs`). With the 45 µm channel the router's peak
+was 9.97 GB when it had reached 30 % of its first iteration with 1,418 violations, and then
+the run was stopped to free memory for a CI run.
+So `cap` still needs one detailed routing run of its own, with about 10 GB free.
+
+These modules are in no layout that passes:
 
 | module | reason |
 |---|---|
-| CFR stage glue (`mtp_cfr_stage` around its generators: allocation, row-0 copy, generator sum, delay RAM, `mtp_cfr_marker`) and `mtp_cfr` | the stage holds eight generators, far past the size a layout can take here, and no reduced layout of the glue has been made |
-| the DUC carrier's coefficient select, mixer and gain (`mtp_duc_carrier`) and `mtp_duc` | they are written inside `mtp_duc_carrier`, which also holds two filter rails of about 34,000 cells each, so only a whole carrier would contain them |
-| `mtp_dpd` around the half-band and its branches | one branch alone is 50,231 cells after synthesis, and the unit holds several |
-| the other 15 correlator lanes with their operand selection (`mtp_align_corr`), the other 12 Farrow lanes, `mtp_align_reader`, `mtp_align_power`, `mtp_align_ctrl` and `mtp_align` | the lanes repeat the ones in `align_parts`, and the control modules have no layout yet |
-| Gram accumulation (`mtp_adapt_gram` with its 16 `mtp_adapt_gram_lane` instances) | 16 x 22 x 96 accumulator bits in flops (33,792 flops) make the whole module far past the size a layout can take here, and no layout of one lane has been made yet |
-| the solver's sequencer, accumulators, setup (`mtp_adapt_solve_setup`), triangle memories (`mtp_adapt_solve_mem`) and scale multipliers | they are only in the whole solver (`adapt_solve`, 109,383 cells) |
+| `mtp_cap`, `mtp_cap_arb`, `mtp_cap_slots`, `mtp_ram_sp` | `cap` has not finished detailed routing (above) |
+| `mtp_cfg` with `mtp_cfg_adapt`, `mtp_cfg_banks`, `mtp_cfg_commit`, `mtp_cfg_events` and `mtp_cfg_sched` | `cfg` is globally routed, and its detailed routing has not run |
+| `mtp_duc_fir` | `duc_fir` is globally routed, and its detailed routing has not run |
+| `mtp_cfr_peak`, `mtp_cfr_clip`, `mtp_cfr_marker`, `mtp_cfr_pulse_store`, `mtp_mag`, `mtp_recip` | `cfr_parts` is globally routed, and its detailed routing has not run |
+| `mtp_coef` and its chains, ctrl, damp, judge, lut and store modules, `mtp_fp_add`, `mtp_fp_mul`, `mtp_fp_round`, `mtp_fp_f2i16`, `mtp_ram_1r1w` | `coef` is synthesized only |
+| `mtp_align_lane`, `mtp_align_farrow` | `align_parts` is synthesized only |
+| `mtp_adapt_solve_mac`, `mtp_fp_rsqrt`, `mtp_fp_rsqrt_table` | `solve_fp` is synthesized only |
+| `mtp_dpd_branch` | one branch is 50,231 cells after synthesis, and its two lanes are fixed inside the module, so no smaller slice can be made by instantiation |
+| `mtp_adapt_solve`, `mtp_adapt_solve_setup`, `mtp_adapt_solve_mem` | they are only in the whole solver (`adapt_solve`, 109,383 cells) |
+| `mtp_cfr_stage` and `mtp_cfr` | the stage holds eight generators, far past the size a layout can take here, and no reduced layout of its glue has been made |
+| `mtp_duc_carrier` and `mtp_duc` | the carrier's coefficient select, mixer and gain are written inside `mtp_duc_carrier`, which also holds two filter rails of about 34,000 cells each |
+| `mtp_dpd` | one branch alone is 50,231 cells, and the unit holds several |
+| `mtp_align_corr`, `mtp_align_score`, `mtp_align_reader`, `mtp_align_power`, `mtp_align_ctrl` and `mtp_align` | no layout has been made for them, and the lanes of `mtp_align_corr` repeat the one in `align_parts` |
+| `mtp_adapt_gram_lane` and `mtp_adapt_gram` | no layout has been made, and the whole module is far past the size a layout can take here |
 | `mtp_adapt_basis`, `mtp_adapt_norm`, `mtp_adapt_nmse` and `mtp_adapt` | no layout has been made for them |
-| top levels (`mtp_dfe`, `mtp_chain`, `mtp_lut_wr_merge`, `mtp_rst_tree`, `mtp_rst_sync`) and the four-chain build | far past the size a layout can take here |
+| `mtp_dfe`, `mtp_chain` and the four-chain build | far past the size a layout can take here |
 
 Every layout also times recovery and removal of the unit's reset pins from its reset port,
 under the port budget (path group `asynchronous`), and the slacks above include them.
