@@ -98,8 +98,8 @@ First review
        share one single-port macro.
      - medium
      - 24 macros of 64 x 256 with 32 rows used.
-     - the synthesis stage of ``make pnr`` for the ``cfr_parts`` layout maps one stage's
-       pulse store to two ``fakeram7_64x256`` macros
+     - ``make pnr-synth-cfr_parts`` maps one stage's pulse store to two ``fakeram7_64x256``
+       macros (``make pnr-synth-report``)
 
 Second review
 -------------
@@ -285,19 +285,20 @@ were worked through and found sound.
      - low
      - One paragraph says that a transmit commit clears the hold and that a software request
        starts a job that clears it.
-     - documents only
+     - none yet (see the known issues)
    * - J-6
      - A huge or negative x is not bounded by the section.
      - low
      - The section states that x lies in 0 .. 1, as the NMSE task gives it.
-     - documents only
+     - none needed (wording only)
    * - J-7
      - ``ADAPT_JUDGE_SCATTER`` has no lower bound, and with c = 0 a bank 1.2 dB worse is
        accepted in 14% of first looks.
      - low
      - The section states that the robustness of the judge was shown at the reset value and
        that smaller values are meant for tests.
-     - documents only
+     - model ``test_scatter_reset_value_is_the_register_reset`` and ``make judge-sweep`` at
+       the reset value
    * - J-8
      - With 2,048-sample captures a worse bank is held and rolled back without a reject, so
        three worse updates in a row never freeze the chain.
@@ -358,7 +359,7 @@ functional fault of the tree was found. These are the faults that were shown.
        while the carrier and LUT write ports take their ready from a leaf.
      - low
      - The documents describe the tree and the two release copies.
-     - documents only
+     - none needed (wording only)
    * - RT-6
      - The pulse write port and the alignment job port open one clock later than the other
        ports, which only Interface stated, and no test offers them a transfer in the first
@@ -374,4 +375,45 @@ functional fault of the tree was found. These are the faults that were shown.
      - low
      - Transmit path (section Fault latch) states that the pin cause is zero in clocks 0
        and 1.
-     - documents only
+     - top-level ``reset_with_latched_fault`` and model test
+       ``test_pin_cause_ignores_protect_enable_and_reset_edge``
+
+RTL review after release 1.0
+----------------------------
+
+The RTL that changed after release 1.0 (the fine score search of time alignment, the judge and
+its chain state, the Gram lanes and the shared floating-point rounding stage) was reviewed
+against the specification by a reviewer who had not written it. Each finding was shown in
+simulation. The score search, the judge schedule, the rounding stage and the Gram lanes were
+also compared with independent references (3,000 searches, 4,000 judge runs, 5,000,000
+floating-point vectors and 2,000,000 Gram clocks against release 1.0) with no difference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - finding
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RV-1
+     - A PA fault on a holding chain cleared its baseline but kept the hold, and the scheduler
+       skips a holding chain, so a converged chain kept coefficients fitted to the old PA
+       until software requested a job or committed a transmit change.
+     - medium
+     - A latched PA fault or over-power event clears the hold with the baseline
+       (Adaptation, sections Judging and Rollback, rejects and freeze).
+     - coef unit test ``pa_fault_clears_hold``
+   * - RV-2
+     - The judge's run number moved on only at a start, so up to eight results of an aborted
+       run were still taken. The manager's step gate hid it.
+     - low
+     - An abort moves the run number on too.
+     - the judge's assertion that no result is taken outside a run, in every coef unit test
+   * - RV-3
+     - ``ADAPT_JUDGE_SCATTER`` takes an infinity or a NaN, and then no trial is ever decided
+       and a corrupt capture can join the baseline.
+     - low
+     - None in the RTL. The Judging section states the legal values and what others do.
+     - listed in the known issues

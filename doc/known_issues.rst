@@ -121,6 +121,10 @@ These were found while building and testing the units. None of them makes a test
        corrected NMSE of 0, whose variance is then the noise term alone, and in
        ``robustness_noise_and_impairments`` such readings decided one accept (a harmless
        update, 0.11 dB better).
+   * - judge scatter register
+     - ``ADAPT_JUDGE_SCATTER`` takes any word. With an infinity or a NaN no trial is ever
+       decided and a corrupt capture can join the baseline, so adaptation stops, although no
+       worse bank goes on air (review finding RV-3). The specification states the legal values.
    * - judge sweep and its CI subset
      - The scatter was measured on one carrier layout, one PA model and two waveform seeds, so
        c may need a check on other layouts. 32 seeds per cell cannot show a failure rarer than
@@ -211,8 +215,8 @@ These were found while building and testing the units. None of them makes a test
        waits for its pivot, reciprocal square root and scaling before the next begins.
    * - reciprocal square root
      - The seed table and Newton steps were checked exhaustively over all 2^24 significands
-       on a Python model of the RTL (worst relative error 2^-23.8). The RTL itself is
-       checked on about 9,800 values.
+       on a Python model of the RTL by ``make tables`` (worst relative error 2^-23.8). The
+       RTL itself is checked on about 9,800 values.
    * - step error bound
      - At lambda = 2^-8 the specification's bound on the step is loose (about 1e-3) and
        would not see one dropped Gram term. The adapt unit test therefore also runs at
@@ -263,9 +267,11 @@ These were found while building and testing the units. None of them makes a test
        that waits for time alignment at once, so the abort bound no longer depends on
        alignment (a run by hand with alignment going idle 30 clocks after the abort proved 19
        clocks). The runs by hand with a slow engine were not repeated after that change.
-       Time alignment itself can stay busy up to W + 1,150 clocks after an abort, and without
-       end while the adaptation reader's budget is 0, which delays the next job. The judge
-       takes only results tagged with its own run, so results of an aborted run are dropped.
+       Time alignment itself can stay busy up to W + 1,150 clocks after an abort, which delays
+       the next job. A reader budget of 0 blocks alignment's reads in every window, as
+       Capture memory and arbiter (section Arbitration) specifies, and jobs go on when software
+       raises it. The judge takes only results tagged with its own run, so results of an
+       aborted run are dropped.
    * - proofs of the pulse banks and slots
      - The pulse bank proof assumes that a generator's row queue never runs dry, which the
        specification argues from the bank-switch spacing but no proof shows. Two properties

@@ -27,6 +27,10 @@ Job steps
    during the capture, converts them to LUT entries, writes them into the inactive bank and
    swaps the banks. The new bank is under trial.
 
+An adaptation cycle is a job that ends with ``EndUpdate``. The first job of a chain without a
+baseline ends with ``EndMeasure`` and is not a cycle, so three cycles from the identity LUT take
+four jobs when every trial is accepted at its first capture.
+
 Every job ends exactly once, with one of the ends of ``mtp_job_end_e``, and its slot is then
 released. The scheduler never starts a job for a chain whose orders sum to 0 or more than 24. The job controller is in the coefficient manager, and it runs
 one job at a time.
@@ -58,6 +62,10 @@ longer be accepted. The reset value of c, 0.2, is the
 largest scatter measured on the model (``make judge-scatter``) with a margin of about 30%. A
 larger c makes the judge slower to decide and never makes it decide more often. The robustness
 of the judge was shown at the reset value, and smaller values are meant for tests only.
+Software must write a finite value of 0 or more. The register takes any word, and with an
+infinity or a NaN every comparison of the judge is false, so no trial is accepted or rejected
+and a corrupt capture can join the baseline. No worse bank goes on air that way, but adaptation
+stops.
 
 All arithmetic is single precision on the shared multiply-add chain, each product and sum is
 rounded once, in the order written, and ``sigma * sigma`` is rounded before it is added. A
@@ -94,8 +102,10 @@ When step 3 of a job has measured x:
     adapting, and its next job adds a capture to the baseline before the next solve.
 
 A chain that holds is skipped by the scheduler. A commit that changes its transmit settings
-clears the hold together with the baseline, and software can request a job for it, which
-clears the hold when the manager accepts the job.
+and a PA fault or over-power event latched on the chain clear the hold together with the
+baseline, and software can request a job for it, which clears the hold when the manager
+accepts the job. After a PA event the chain is measured afresh, because the PA may have
+changed.
 
 The constants are 10^0.1 and 10^0.2 (1 dB on the mean and on its variance), and the test is
 evaluated as ``d * d > var * 9``. The baseline only takes captures while no trial is on air,
@@ -117,8 +127,8 @@ last good ones. It applies to a rejected trial, and also to a trial that cannot 
 (review case DR-1):
 
 * a job of the chain that ends before its step 3 for any reason;
-* a PA fault or over-power event latched on the chain, which also clears the baseline and
-  the measurement, because the PA may have changed;
+* a PA fault or over-power event latched on the chain, which also clears the baseline, the
+  measurement and the hold, because the PA may have changed;
 * a freeze of the chain;
 * a commit that changes the chain's carriers (enable, class, NCO word or gain), its output
   gain or its CFR settings, which also clears the baseline and the measurement (DR-4).

@@ -244,8 +244,6 @@ module mtp_coef_chains
         if (pa_fault[c] || tx_change[c]) begin
           base_q[c] <= 1'b0;
           meas_q[c] <= 1'b0;
-        end
-        if (tx_change[c]) begin
           hold_q[c] <= 1'b0;
         end
         if (adapt_enable[c] && !enable_q[c]) begin

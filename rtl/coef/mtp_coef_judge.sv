@@ -236,9 +236,8 @@ module mtp_coef_judge
   end
 
   // Sequencer
-  // Every run numbers its operations, because an aborted run leaves up to eight results in
-  // the chain and the next job's judge may start before they are out. Only results of the
-  // current run are taken.
+  // Every run numbers its operations, and an abort moves the number on, because an aborted
+  // run leaves up to eight results in the chain. Only results of the current run are taken.
   localparam int unsigned RunW = 2;
 
   if (TagW <= RegW + RunW) begin : g_bad_tag
@@ -265,6 +264,7 @@ module mtp_coef_judge
       done_q <= 1'b0;
       if (abort) begin
         running_q <= 1'b0;
+        run_q <= run_q + 1'b1;
       end else if (start) begin
         running_q <= 1'b1;
         step_q <= '0;

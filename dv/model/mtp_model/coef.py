@@ -243,6 +243,7 @@ class CoefModel:
         self.rollback(chain)
         state = self.chains[chain]
         state.baseline = state.measurement = None
+        state.hold = False
 
     def unfreeze(self, chain):
         state = self.chains[chain]

@@ -124,6 +124,7 @@ class Chain:
         self.rollback()
         self.base = None
         self.meas = None
+        self.hold = False
 
     def unfreeze(self):
         self.frozen = False

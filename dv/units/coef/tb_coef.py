@@ -944,6 +944,37 @@ async def judge_abort_then_fast_job(dut):
     assert stale_runs > 0, "no run left results in the chain for the next judge"
 
 
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def pa_fault_clears_hold(dut):
+    """A PA fault on a holding chain clears the hold with the baseline, so jobs start again."""
+    tb = await make_tb(dut, 5)
+    await tb.enable(0, bank=0, orders=[2, 0, 0, 0, 0, 0, 0, 0])
+    assert await tb.run_job(Job(0, x=0.01, sigma=0.0002)) == ref.END_MEASURE
+    assert await tb.run_job(Job(0, x=0.0105, sigma=0.0002)) == ref.END_UPDATE
+    for _ in range(7):
+        assert await tb.run_job(Job(0, x=0.0055, sigma=0.006)) == ref.END_HOLD
+
+    # The eighth capture accepts, so the baseline takes all eight, and the next trial holds
+    assert await tb.run_job(Job(0, x=0.0055, sigma=0.0)) == ref.END_UPDATE
+    for _ in range(8):
+        assert await tb.run_job(Job(0, x=0.0055, sigma=0.02)) == ref.END_HOLD
+    await tb.check_status()
+    assert tb.model[0].hold and tb.model[0].base is not None
+
+    # Fault latched for 50 clocks, then cleared
+    tb.pa_fault[0] = 1
+    tb.model[0].pa_fault()
+    await tb.clocks(50)
+    tb.pa_fault[0] = 0
+    await tb.clocks(50)
+    await tb.check_status()
+    assert not tb.model[0].hold and tb.model[0].base is None
+
+    # The chain measures afresh
+    assert await tb.run_job(Job(0, x=0.01, sigma=0.0002)) == ref.END_MEASURE
+    await tb.check_status()
+
+
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def tx_change_at_accept(dut):
     """A transmit change in the clock that takes the job, or the next, aborts it."""

@@ -27,6 +27,7 @@ CASES = [
     "abort_while_alignment_drains",
     "judge_abort_then_fast_job",
     "tx_change_at_accept",
+    "pa_fault_clears_hold",
     "identity_update",
     "commit_change_rolls_back",
     "import_and_readback",
