@@ -215,6 +215,12 @@ Top-level tests
        the PA model (blocks, compression, ACLR, three cycles of the specified adaptation
        through the models alone) and the scheduler model (the start window after a job end
        over all sixteen prescaler phases, an interval of 0, round robin, unready chains)
+   * - ``dv/model/test_align_model.py``, ``dv/model/test_capture_model.py``,
+       ``dv/model/test_cfr_model.py``, ``dv/model/test_engine_model.py``,
+       ``dv/model/test_model_filters.py``, ``dv/model/test_model_transmit.py``,
+       ``dv/model/test_protect_model.py``
+     - the alignment, capture, CFR, engine, filter, transmit and PA protection models against
+       direct computations, SciPy and the examples of the specification
 
 Coverage
 --------

@@ -1115,7 +1115,8 @@ The requirement is at least 45 dBc within three cycles. The ACLR is that of the 
 100 MHz carrier against its lower adjacent band). ADAPT_CYCLES counts from the capture start to
 the end of the job, so a job with a Gram and a solve of 8 coefficients takes 76,509 clocks,
 of which the alignment with R = 512 is about 65,000. The judge needed no more captures per
-cycle than in release 1.0: the three cycles took two jobs, one and one. We think each update
+cycle than in release 1.0, one job for each of the three cycles after the measuring job, and
+the test asserts exactly that sequence of ends. We think each update
 also absorbs part of the residual fractional delay of its capture, so the NMSE of the
 robustness test is taken at the best delay.
 

@@ -123,6 +123,14 @@ def run(
     total, failed = get_results(results)
     assert total > 0, "no cocotb test ran"
     assert failed == 0, f"{failed} of {total} cocotb tests failed"
+    if testcase is not None:
+        # cocotb passes the names on as a filter, which drops a misspelled one without a word.
+        names = [testcase] if isinstance(testcase, str) else list(testcase)
+        names = [name.strip() for entry in names for name in entry.split(",") if name.strip()]
+        ran = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")]
+        missing = sorted(set(names) - set(ran))
+        assert not missing, f"requested cocotb tests did not run: {', '.join(missing)}"
+        assert total == len(names), f"{total} cocotb tests ran for {len(names)} requested: {', '.join(ran)}"
 
 
 def shared_build_dir(build_name, toplevel, sources, parameters, defines):

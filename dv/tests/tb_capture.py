@@ -521,7 +521,7 @@ def check_export_share(exports, marker, window, budget, log):
     last = max(item["beats"][-1][1] for item in exports) + 1
     settings = np.where(np.arange(CYCLE0, last) >= marker, window, 4096)
     starts = capmodel.window_starts(settings, CYCLE0)
-    tolerance = 0.02 * window
+    tolerance = 0.02 * budget
     judged, worst = 0, 0
     for item in exports:
         beats = item["beats"]
@@ -539,8 +539,8 @@ def check_export_share(exports, marker, window, budget, log):
                    f"window {begin}..{end - 1}: export moved {words} words, budget {budget}, "
                    f"allowed deviation {tolerance:.2f}")
     expect(judged >= 3, f"only {judged} windows of {window} clocks lay inside an export")
-    log.info("window %d: %d windows judged, export budget %d, largest deviation %d words (%.2f%% of the window)",
-             window, judged, budget, worst, 100.0 * worst / window)
+    log.info("window %d: %d windows judged, export budget %d, largest deviation %d words (%.2f%% of the budget)",
+             window, judged, budget, worst, 100.0 * worst / budget)
 
 
 async def full_load(dut, window, export_budget, rounds, symbols, seed):

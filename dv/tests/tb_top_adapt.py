@@ -113,13 +113,16 @@ async def predistortion_target(dut):
     compared, model, _ = await bench.check_lut_on_air(0, entry, "identity LUT")
     log(f"before adaptation: ACLR {before:.2f} dBc (sides {sides[0]:.2f}, {sides[1]:.2f}), true NMSE "
         f"{bench.true_nmse(entry, model):.2f} dB, {compared} DAC pairs equal to the model")
-    results, figures = await adapt_until(bench, TARGET_CYCLES, max_jobs=8, log=log)
+    # A cycle is a job that ends with an update. The first job has no baseline and only measures,
+    # so three cycles take exactly four jobs, with no hold or reject among them.
+    results, figures = await adapt_until(bench, TARGET_CYCLES, max_jobs=TARGET_CYCLES + 1, log=log)
     ends = [r.end.name for r in results]
-    expect(len(figures) == TARGET_CYCLES, f"only {len(figures)} updates in {len(results)} jobs: {ends}")
-    expect(results[0].end == End.MEASURE, f"first job ended with {results[0]}, expected MEASURE")
+    expected_ends = [End.MEASURE.name] + [End.UPDATE.name] * TARGET_CYCLES
+    expect(ends == expected_ends, f"jobs ended {ends}, expected {expected_ends}")
     cycles = [r.cycles for r in results]
     log(f"ACLR before {before:.2f} dBc, after each cycle {[round(f[1], 2) for f in figures]} dBc; "
         f"ADAPT_CYCLES per job {cycles}; ends {ends}")
+    log(f"ACLR after the first {TARGET_CYCLES} jobs, counting the measuring one: {figures[-2][1]:.2f} dBc")
     # The judging of every job against the coefficient manager model
     for number, (result, (end, baseline)) in enumerate(zip(results, bench.replay_judge(results)), start=1):
         expect((result.end, result.cause if result.end == End.REJECT else Cause.NONE) == end,
@@ -235,7 +238,8 @@ async def switch_carriers(bench, enable, chain=0, tone=False):
 
 @cocotb.test(timeout_time=1500, timeout_unit="ms")
 async def singular_gram_freezes(dut):
-    """Silence gives pivot rejects, three rejects freeze the chain with the last good bank (DR-6)."""
+    """Silence fails screening as a flatline before the Gram, and three such rejects freeze the chain
+    with the last good bank (DR-6)."""
     bench = AdaptBench(dut, seed=43)
     await bench.start()
     log = dut._log.info
@@ -254,8 +258,9 @@ async def singular_gram_freezes(dut):
     status = await bench.status()
     irq = await bench.irq_raw()
     log(f"after three rejects: status {status}, IRQ_RAW {irq:#x}")
-    # Silence fails before the Gram (a flat feedback or a non-finite NMSE), which is a reject all the same.
-    expect(all(r.end == End.REJECT for r in rejects), f"silence jobs ended {[str(r) for r in rejects]}")
+    # A flat capture ends the job at screening, so the pivot test is never reached.
+    expect(all(r.end == End.REJECT and r.cause == Cause.CAPTURE for r in rejects),
+           f"silence jobs ended {[str(r) for r in rejects]}, expected REJECT with cause CAPTURE")
     expect(status["frozen"] == 1, "the chain is not frozen after three rejects")
     expect(bench.field(irq, "IRQ_RAW", "FREEZE") & 1, "FREEZE interrupt not raised")
     expect(status["active_bank"] == status["good_bank"], f"a bank other than the last good one is active: {status}")

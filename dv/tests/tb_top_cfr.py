@@ -148,10 +148,15 @@ async def par_and_evm_targets(dut):
     for chain in chains:
         models[chain] = model_chain_cfr(streams[chain], schedule_from([(k0, config)]), k0 + length + 300, pulses)
         compare_dac(recordings[chain], models[chain].chain, strobe0, label=f"chain {chain}")
-    par, count, measured, par_without = figures(recordings, models, carriers, k0, strobe0)
+    par, count, measured, par_without, per_chain = figures(recordings, models, carriers, k0, strobe0)
     dut._log.info(f"PAR at 0.01 % CCDF of the CFR output: {par:.2f} dB over {count} composite samples "
                   f"(model without CFR over the same samples {par_without:.2f} dB)")
     failures = []
+    for chain, chain_par, chain_count, above in per_chain:
+        dut._log.info(f"chain {chain}: PAR at 0.01 % CCDF {chain_par:.2f} dB over {chain_count} samples, "
+                      f"{above} of them above that point")
+        if chain_par > case.PAR_LIMIT_DB:
+            failures.append(f"chain {chain}: PAR {chain_par:.2f} dB")
     for chain, index, evm, floor, symbols in measured:
         dut._log.info(f"chain {chain} carrier {index}: EVM {evm:.2f} % over {symbols} symbols "
                       f"(path without CFR {floor:.2f} %)")
@@ -164,8 +169,8 @@ async def par_and_evm_targets(dut):
 
 
 def figures(recordings, models, carriers, k0, strobe0):
-    """PAR over all chains and EVM per carrier, from the recorded CFR output of each chain."""
-    par_samples, clean_samples, measured = [], [], []
+    """PAR over all chains and per chain, and EVM per carrier, from the recorded CFR output of each chain."""
+    par_samples, clean_samples, measured, per_chain = [], [], [], []
     first = 3 * k0
     for chain, recording in recordings.items():
         model = models[chain]
@@ -174,6 +179,9 @@ def figures(recordings, models, carriers, k0, strobe0):
         span = output[first : recorded.max() + 1]
         expect(not np.isnan(span.real).any(), f"chain {chain}: gaps in the recorded CFR output")
         par_samples.append(span)
+        power = np.abs(span) ** 2
+        point = np.quantile(power, 1 - case.CCDF_PROBABILITY)
+        per_chain.append((chain, case.par_db(span), len(span), int((power > point).sum())))
         clean = model.chain.s_i + 1j * model.chain.s_q
         clean_samples.append(clean[first : first + len(span)])
         composite = np.concatenate([np.zeros(first, dtype=complex), span])
@@ -185,7 +193,7 @@ def figures(recordings, models, carriers, k0, strobe0):
             evm, floor = case.carrier_evm(composite, clean[: len(composite)], carrier, trimmed, first, 0)
             measured.append((chain, index, evm, floor, symbols))
     samples = np.concatenate(par_samples)
-    return case.par_db(samples), len(samples), measured, case.par_db(np.concatenate(clean_samples))
+    return case.par_db(samples), len(samples), measured, case.par_db(np.concatenate(clean_samples)), per_chain
 
 
 # (c) carrier layout change with a new pulse in the other bank

@@ -538,7 +538,8 @@ async def image_rejection_and_nco_spurs(dut):
     expect(hb_rejection >= stated["hb_figures"]["rejection_db"] - ROUNDING_DB,
            f"half-band image rejection {hb_rejection:.1f} dB below the stated figure")
 
-    # The specification gives no NCO spur limit, so the DAC figure is held to the model's.
+    # The NCO spur limit of -80 dBc is checked at the DUC (nco_spurs), so the spur-free range
+    # at the DAC port is held to the one computed from the model output.
     reference = np.stack([model.dac_i[0::2] + 1j * model.dac_q[0::2], model.dac_i[1::2] + 1j * model.dac_q[1::2]], axis=1)
     reference = reference[model.dac_valid].reshape(-1)[2 * SETTLE_PAIRS : 2 * (SETTLE_PAIRS + SPECTRUM_PAIRS)]
     _, _, _, model_spur = tone_figures(reference, tone_mhz, images, hb_images, others)

@@ -132,16 +132,16 @@ specification's limit or says that none is set.
 
 | figure | target | measured | make target | test or run |
 |---|---|---|---|---|
-| CFR PAR at 0.01% CCDF, two NR carriers, four chains | <= 7.0 dB | 6.87 dB | `make test` | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
+| CFR PAR at 0.01% CCDF, two NR carriers (100 MHz and 40 MHz), four chains | <= 7.0 dB | 6.87 dB pooled, 6.86 to 6.89 dB per chain (65,532 samples each, 7 above the 0.01% point), one carrier layout | `make test` | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
 | EVM per carrier after CFR | <= 3% | 1.53 to 2.45% | `make test` | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
-| ACLR after three adaptation cycles, two NR carriers through the CFR, 2,048-sample captures | >= 45 dBc | 50.49 dBc (33.87 before, then 43.66 and 48.67), the three cycles in two jobs, one and one as in release 1.0 | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
+| ACLR after three adaptation cycles, two NR carriers through the CFR, 2,048-sample captures | >= 45 dBc | 50.49 dBc (33.87 before, then 43.66 and 48.67), one measuring job and three update jobs | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
 | worst true NMSE step of a committed update at 30 dB feedback SNR with saturated, dropped and misaligned captures | <= 1 dB worse | every update better, the least by 0.11 dB, over 12 jobs with 6 updates | `make test` | `dv/tests/test_top_adapt.py`, `robustness_noise_and_impairments` |
 | judge at 30 dB feedback SNR, review cases R2-2 and DR-5 (8,192-sample captures) | no committed update worse by more than 1 dB, no unchanged bank rejected | unchanged bank and bank 2 dB worse both rolled back without a reject at their eighth capture, none accepted | `make test` | `dv/tests/test_top_planned.py`, `noisy_unchanged_bank_held` and `noisy_worse_bank_rolled_back` |
 | judge at 30 dB feedback SNR, top-level cases | the same | 12 cases: no unchanged, 0.5 dB worse or better bank rejected, no worse bank accepted, 3 dB better accepted and 4 dB worse rejected at their first 8,192-sample capture, the rest undecided at the eighth | `make test` | `dv/tests/test_top_judge.py` |
 | judge sweep on model captures, 96 cells of 32 seeds | no 2 dB worse bank accepted, no unchanged or better bank rejected, no freeze | every cell passes; the noise-only judge fails 34 cells | `make judge-sweep` | `dv/model/judge_sweep.py` |
 | capture samples lost at full load | none | none | `make test` | `dv/tests/test_top_capture.py`, `full_load_window_256` and `full_load_window_4096` |
-| export share per regulator window at full load | within 2% of the window | exactly the budget in 20 windows of 256 and 5 of 4,096 | `make test` | `dv/tests/test_top_capture.py`, `full_load_window_256` and `full_load_window_4096` |
-| capture samples lost and export share, alignment job beside full-load export | none lost, share within 2% | none lost, share within 1 word of the budget per window | `make test` | `dv/tests/test_top_align.py` |
+| export share per regulator window at full load | within 2% of the configured share | exactly the budget (largest deviation 0 words) in 20 windows of 256 and 5 of 4,096 | `make test` | `dv/tests/test_top_capture.py`, `full_load_window_256` and `full_load_window_4096` |
+| capture samples lost and export share, alignment job beside full-load export | none lost, share within 2% | none lost, share within 1 word of the budget per window (1.56% of 64, 0.78% of 128) | `make test` | `dv/tests/test_top_align.py` |
 | four chains adapting while export saturates | every chain served | jobs ended in the order 0, 1, 2, 3, 0 with 220 exports intact | `make test` | `dv/tests/test_top_adapt_four.py` |
 | carrier-to-DAC latency | fixed in every mode | 688 clocks in every mode tested, CFR stages included | `make test` | `dv/tests/test_top_transmit.py`, `latency_*`; `dv/tests/test_top_cfr.py`, `latency_stage_counts` |
 | DAC output at zero after a PA fault at the pin | within 64 samples (32 clocks) | 22 clocks | `make test` | `dv/tests/test_top_pa.py`, `pin_fault_mid_traffic` |
