@@ -19,7 +19,11 @@ SHARED_UNITS=(mtp_cfg mtp_obs mtp_cap mtp_dma mtp_align mtp_adapt mtp_coef)
 CHAIN_UNITS=(mtp_duc mtp_cfr mtp_dpd mtp_out)
 MODULES=(mtp_dfe mtp_chain mtp_cfg mtp_obs mtp_cap mtp_dma mtp_out mtp_coef mtp_align mtp_adapt
   mtp_duc mtp_cfr mtp_dpd)
-PART_TYPES=(mtp_dpd_branch)
+# Large repeated submodules, inner ones first. The smaller ones (floating-point units,
+# magnitude, reciprocal, CFR peak engine) stay flattened, because as parts they cost far
+# more slack or area than the synthesis time they saved.
+PART_TYPES=(mtp_cfr_generator mtp_duc_fir mtp_duc_carrier mtp_align_lane mtp_adapt_gram_lane
+  mtp_dpd_branch)
 MACROS=(fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64)
 DONT_USE=('*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*')
 

@@ -34,10 +34,12 @@ proc rename_module {old new} {
 }
 
 # Large repeated submodules of a unit are synthesized once and kept as instances. The
-# instances of one type are grouped by the key of their RTLIL, and each group becomes a
-# part named after the type, with an index when the type has more than one group.
+# instances of one type are grouped by the key of their RTLIL over the whole build, so a
+# part that two units share is written once. The first group of a type is named after
+# the type, and the others get an index. A type that contains another must come after it
+# in PART_TYPES, so that the inner part is already a blackbox in its RTLIL.
 proc split_parts {unit} {
-  global out part_types parts
+  global out part_types parts part_groups
   yosys tee -q -o $out/unit_modules.txt ls
   set names [lrange [split [string trim [read [open $out/unit_modules.txt]]] "\n"] 1 end]
   yosys design -save unit
@@ -46,24 +48,32 @@ proc split_parts {unit} {
     if {[llength $instances] == 0} {
       continue
     }
-    set groups {}
     set assigned {}
     foreach instance $instances {
       yosys design -load unit
-      yosys hierarchy -top $instance
+      yosys hierarchy -top $instance -purge_lib
       yosys rename $instance $type
       yosys write_rtlil $out/part.il
+
+      # The modules below an instance are named after its path, so the key leaves the path out
+      set path [string range $instance [string length $type] end]
+      set fd [open $out/part.il]
+      set text [string map [list "$path." "\$."] [read $fd]]
+      close $fd
+      set fd [open $out/part.il w]
+      puts -nonewline $fd $text
+      close $fd
       set key [exec $::env(PYTHON) syn/rtlil_key.py $out/part.il]
-      if {![dict exists $groups $key]} {
-        dict set groups $key [dict size $groups]
+      if {![dict exists $part_groups $type $key]} {
+        set index [expr {[dict exists $part_groups $type] ? [dict size [dict get $part_groups $type]] : 0}]
+        dict set part_groups $type $key [expr {$index == 0 ? $type : "${type}_$index"}]
       }
-      lappend assigned $instance $key
+      lappend assigned $instance [dict get $part_groups $type $key]
     }
     file delete $out/part.il
     yosys design -load unit
     set named {}
-    foreach {instance key} $assigned {
-      set part [expr {[dict size $groups] == 1 ? $type : "${type}_[dict get $groups $key]"}]
+    foreach {instance part} $assigned {
       if {[lsearch -exact $named $part] < 0} {
         rename_module $instance $part
         lappend named $part
@@ -74,7 +84,10 @@ proc split_parts {unit} {
     yosys hierarchy -top $unit
     yosys design -save unit
     foreach part $named {
-      yosys hierarchy -top $part
+      if {[lsearch -exact $parts $part] >= 0} {
+        continue
+      }
+      yosys hierarchy -top $part -purge_lib
       yosys write_rtlil $out/$part.il
       yosys design -load unit
       lappend parts $part
@@ -101,14 +114,16 @@ close $fd
 yosys design -save full
 
 # Units, each with its own submodules
+set parts {}
+set part_groups {}
 foreach unit $shared_units {
   yosys design -load full
   set name [derived $modules $unit u_[string range $unit 4 end]]
   yosys hierarchy -top $name
   rename_module $name $unit
+  split_parts $unit
   yosys write_rtlil $out/$unit.il
 }
-set parts {}
 foreach unit $chain_units {
   yosys design -load full
   set name [derived $modules $unit "g_chain\[0\].u_chain.u_[string range $unit 4 end]"]

@@ -53,8 +53,18 @@ def instance_counts(rows, top="mtp_dfe"):
     return counts
 
 
+def parts_below(rows, parts, module):
+    """Distinct parts inside a module, nested ones included."""
+    found = set()
+    for child in rows[module]["children"]:
+        if child in parts:
+            found |= {child} | parts_below(rows, parts, child)
+    return found
+
+
 def with_parts(rows, parts, module):
-    """Cells, macros, area and synthesis time of a module with the parts inside it."""
+    """Cells, macros and area of a module with the parts inside it, and the synthesis time
+    of the module and of each distinct part once."""
     row = rows[module]
     total = [row["cells"], row["macros"], row["area"], row["seconds"]]
     for child, number in row["children"].items():
@@ -63,7 +73,7 @@ def with_parts(rows, parts, module):
             total[0] += cells * number
             total[1] += macros * number
             total[2] += area * number
-            total[3] += rows[child]["seconds"]
+    total[3] += sum(rows[part]["seconds"] for part in parts_below(rows, parts, module))
     return total
 
 
@@ -143,9 +153,11 @@ def main():
           f"{synth_seconds:>8}")
     for part in sorted(parts):
         row = rows[part]
+        units = [module[4:] for module in rows
+                 if module not in parts and part in parts_below(rows, parts, module)]
         print(f"  part {part[4:]}: {counts[part]} instances of {row['cells']:,} cells, "
-              f"{row['macros']} macros and {row['area']:,.1f} um2, synthesized once in "
-              f"{row['seconds']} s, counted in its unit above")
+              f"{row['macros']} macros and {row['area']:,.1f} um2 (own, without the parts "
+              f"inside), synthesized once in {row['seconds']} s, counted in {', '.join(units)}")
     print(f"synthesis time of every module once: {synth_seconds} s")
 
     timing = read_timing(build)
