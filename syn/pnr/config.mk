@@ -75,6 +75,12 @@ ifeq ($(UNIT),cap)
   export HOLD_SLACK_MARGIN = 20
 endif
 
+# The alignment control top has 3,012 port bits, more pin places than the die of
+# 40 % utilization has on its edges, so its core is made larger.
+ifeq ($(UNIT),align_control)
+  export CORE_UTILIZATION = 22
+endif
+
 # The first fp_i2f layout missed hold by 0.5 ps at WC on an input port, because
 # the final extraction came out slightly faster than the estimate that the hold
 # repair had brought to zero. The repair now aims for 10 ps.
