@@ -271,8 +271,8 @@ were worked through and found sound.
        ``predistortion_target`` then stalled after its second update: the accepted trial
        handed its inflated variance to the new baseline, and no later trial could be
        accepted. The rates stand in the known issues.
-     - ``make judge-sweep`` (no 2 dB worse bank accepted in any cell); top-level
-       ``predistortion_target``
+     - ``make judge-sweep`` (no bank 1.2, 1.5 or 2 dB worse accepted in any cell, and none
+       in 120,000 pooled chains per bank); top-level ``predistortion_target``
    * - J-4
      - A baseline formed from two low captures holds even a trial 3 dB better until its
        eighth capture, and the chain then stops adapting.
@@ -285,7 +285,7 @@ were worked through and found sound.
      - low
      - One paragraph says that a transmit commit clears the hold and that a software request
        starts a job that clears it.
-     - none yet (see the known issues)
+     - top-level ``hold_released_by_job_and_commit_seed_96``
    * - J-6
      - A huge or negative x is not bounded by the section.
      - low

@@ -114,13 +114,19 @@ These were found while building and testing the units. None of them makes a test
        undecidable holds rather than freezes with its interrupt (review finding J-8).
    * - low readings in a trial
      - The scatter term is taken at each capture's own x, so a low outlier shrinks its own
-       variance (review finding J-3). The reviewer's Monte Carlo gives an accept of a trial
-       1.2 dB worse in 2.4e-3 of trials and of one 2 dB worse in 2.3e-4, at 2,048 samples.
-       Taking the term at the baseline mean stalled adaptation after a large improvement, so
-       it was not kept. A capture with dropped samples can also pass screening and read a
-       corrected NMSE of 0, whose variance is then the noise term alone, and in
-       ``robustness_noise_and_impairments`` such readings decided one accept (a harmless
-       update, 0.11 dB better).
+       variance (review finding J-3). The reviewer's Monte Carlo of the rule gave an accept of a
+       trial 1.2 dB worse in 2.4e-3 of trials and of one 2 dB worse in 2.3e-4, at 2,048
+       samples. On model captures ``make judge-sweep`` found no accept in 120,000 chains for
+       each of the 1.2, 1.5 and 2 dB banks, but its pools hold 128 windows and 8 noise draws
+       per bank, and no target in the repository reproduces the reviewer's figure, so the
+       target is shown by these runs and not guaranteed by the rule. Taking the term at the
+       baseline mean stalled adaptation after a large improvement, so it was not kept. A
+       capture with dropped samples can pass screening, and in
+       ``robustness_noise_and_impairments`` readings of a corrected NMSE of 0 decided one
+       accept (a harmless update, 0.11 dB better). On the model, sparse drops moved x by
+       under 5%, and the top-level case with drops (``worse_bank_dropped_samples_seed_95``)
+       read no 0, so those readings more likely come from a bank near the noise floor, which
+       was not measured.
    * - judge scatter register
      - ``ADAPT_JUDGE_SCATTER`` takes any word. With an infinity or a NaN no trial is ever
        decided and a corrupt capture can join the baseline, so adaptation stops, although no
@@ -128,17 +134,17 @@ These were found while building and testing the units. None of them makes a test
    * - judge sweep and its CI subset
      - The scatter was measured on one carrier layout, one PA model and two waveform seeds, so
        c may need a check on other layouts. 32 seeds per cell cannot show a failure rarer than
-       about 1 in 32. The catch of the noise-only judge by ``judge_sweep_chains`` rests on
-       three forbidden decisions in one group of cells (identity baseline, two captures,
-       2,048 samples, mixed captures) and on chains whose baseline never settles, and the model
-       and the unit's reference were written from the same text.
+       about 1 in 32. ``judge_sweep_chains`` runs 286 chains, and the noise-only judge breaks 120
+       of them with 27 forbidden decisions, 24 of them accepts of a 1.2 or 1.5 dB worse bank
+       (``make judge-sweep-bug``). The model and the unit's reference were written from the
+       same text.
    * - judge cases at the top level
      - One seed per case, and ADAPT_JUDGE_SCATTER only at its reset value. The banks are placed
        from model windows, not from the windows the design captures, and a trial's measured
        distance from its baseline differed from the placed one by up to 1.5 dB. A decision
-       within 1e-3 of its threshold is not compared with the model. After a chain holds, no
-       test checks that the scheduler skips it or that a software job or a commit clears the
-       hold. The review case ``noisy_unchanged_bank_held`` ends with an undecided rollback, and
+       within 1e-3 of its threshold is not compared with the model. The cases with a bank
+       more than 1 dB worse judge against a two-capture baseline, which leaves an accept out
+       of reach unless the readings are grossly wrong. The review case ``noisy_unchanged_bank_held`` ends with an undecided rollback, and
        the hold itself is shown by ``unchanged_bank_until_hold_seed_92``.
    * - fine score comparison
      - The alignment unit tests compare the chosen phase with the model, but no test is known to

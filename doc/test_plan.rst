@@ -83,7 +83,7 @@ Unit tests
      - judge cases and their one-ulp edges, damping and LUT entries bit-exact with a NumPy
        reference, bank swap and rollback, three rejects to freeze and unfreeze, aborts in
        every step, a commit change at acceptance, import and readback, reset in a job, random
-       jobs, and ``judge_sweep_chains``: the 257 chains of the judge sweep's CI subset, every
+       jobs, a PA fault that clears a hold, and ``judge_sweep_chains``: the 286 chains of the judge sweep's CI subset, every
        end against the unit's reference and the outcome rule applied to what the unit did;
        ``test_coef_judge_constants``: the 1 dB and 2 dB boundaries and the capture-length
        scale against a judge written from the specification, failed by a one-ulp change of
@@ -204,11 +204,13 @@ Top-level tests
        job captured at 8,192 samples (DR-7)
    * - ``dv/tests/test_top_judge.py``
      - one chain at 30 dB feedback SNR with ADAPT_JUDGE_SCATTER at 0.2: trials of an unchanged
-       bank, banks 0.5, 2 and 4 dB worse and a bank 3 dB better, at 2,048 and 8,192 samples,
-       every job's alignment, NMSE and end against the models; unchanged, slightly worse and
-       better banks never rejected and no freeze, worse banks never accepted and never the
-       last good bank; an unchanged bank judged over seven trials until the baseline holds
-       eight captures and the chain holds
+       bank, banks 0.5, 1.5, 2 and 4 dB worse (2 dB also with sparse dropped samples) and a
+       bank 3 dB better, at 2,048 and 8,192 samples, every job's alignment, NMSE and end
+       against the models; unchanged, slightly worse and better banks never rejected and no
+       freeze, worse banks never accepted and never the last good bank; an unchanged bank
+       judged over seven trials until the baseline holds eight captures and the chain holds;
+       a holding chain released by a software job and by a carrier-gain commit, and kept by
+       a commit of its interval alone
    * - ``dv/model/test_coef_model.py``, ``dv/model/test_pa_model.py``,
        ``dv/model/test_sched_model.py``
      - the coefficient manager model (single-precision rounding, conversion, judging, freeze),

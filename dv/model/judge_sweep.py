@@ -3,7 +3,8 @@
 
 A chain forms its baseline from the bank on air, lets it reach its size, and then judges one
 trial of another bank until the trial is accepted, rolled back with a reject, or rolled back
-undecided at its eighth capture (hold). The captures come from judge_scatter.py.
+undecided at its eighth capture (hold). The captures come from judge_scatter.py. The accept rate
+of the worse banks, too rare for the sweep's seeds, is estimated on many chains of pooled captures.
 """
 
 import argparse
@@ -15,6 +16,7 @@ from pathlib import Path
 
 import numpy as np
 from scipy.optimize import minimize_scalar
+from scipy.stats import beta
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -26,7 +28,11 @@ from mtp_model.coef import Cause, CoefModel, End, Verdict  # noqa: E402
 WAVEFORMS = (72, 172)
 LENGTHS = (2048, 8192)
 CAP_LEN = {2048: 0, 4096: 1, 8192: 2}
-CASES = {"unchanged": 0.0, "worse_0.5dB": 0.5, "worse_2dB": 2.0, "better_3dB": -3.0}
+CASES = {"unchanged": 0.0, "worse_0.5dB": 0.5, "worse_1.2dB": 1.2, "worse_1.5dB": 1.5, "worse_2dB": 2.0,
+         "better_3dB": -3.0}
+# The seed of a chain takes the case's place in this tuple, so adding a case keeps every other
+# chain's captures and the exported chains with them.
+SEED_ORDER = ("unchanged", "worse_0.5dB", "worse_2dB", "better_3dB", "worse_1.2dB", "worse_1.5dB")
 WINDOWS = 128
 # Baseline banks in noise standard errors of an 8,192-sample capture, and the identity bank.
 # The first trial of every chain is judged against a baseline far above the floor.
@@ -47,8 +53,20 @@ MIXED_WEIGHTS = (0.5, 0.25, 0.25)
 
 # A trial more than 1 dB worse must never be accepted, and an unchanged or better one never
 # rolled back with a reject.
-NO_ACCEPT = ("worse_2dB",)
+NO_ACCEPT = ("worse_1.2dB", "worse_1.5dB", "worse_2dB")
 NO_ROLLBACK = ("unchanged", "better_3dB")
+
+# The export takes the first seeds of every cell of these cases, and of the others only the
+# chains that the noise-only judge gets wrong, up to EXPORT_OTHER_LIMIT in all.
+EXPORT_EVERY_CELL = ("unchanged", "worse_0.5dB", "worse_2dB", "better_3dB")
+EXPORT_OTHER_LIMIT = 30
+
+# Accept rate of the worse banks. Each chain draws its windows as the sweep does and one of
+# RATE_DRAWS noise draws per window from a pool of clean captures, which makes many chains cheap.
+RATE_CASES = ("worse_1.2dB", "worse_1.5dB", "worse_2dB")
+RATE_DRAWS = 8
+RATE_CHAINS = 10_000
+RATE_BATCH = 500
 
 
 # True NMSE and bank placement
@@ -177,7 +195,7 @@ class Source:
         self.banks = placed["banks"]
         self.case = case
         # The 12-sigma cells keep the seeds they had before the other levels were added
-        key = [seed, list(CASES).index(case), length, int(mixed)]
+        key = [seed, SEED_ORDER.index(case), length, int(mixed)]
         if list(LEVELS).index(level):
             key.append(list(LEVELS).index(level))
         rng = np.random.default_rng(key)
@@ -364,9 +382,13 @@ def table(rows):
 
 def export(path, results, placement, seeds, values, per_cell, failing_per_cell):
     """Chains of the sweep for the unit test: the first seeds of every cell, and in each cell up to
-    failing_per_cell more on which the noise-only judge breaks the outcome rule."""
+    failing_per_cell more on which the noise-only judge breaks the outcome rule.
+
+    Cases outside EXPORT_EVERY_CELL add one such failing chain per cell, an accept if there is one,
+    spread over the cells and at most EXPORT_OTHER_LIMIT in all, after the others."""
     reference, noise_only = values[0], 0.0
     chains = []
+    others = []
     for level in LEVELS:
         for size, captures in BASELINES.items():
             for mixed in (False, True):
@@ -374,11 +396,17 @@ def export(path, results, placement, seeds, values, per_cell, failing_per_cell):
                     for case in CASES:
                         runs = {seed: results[(seed, level, case, length, mixed)] for seed in seeds}
                         failing = [seed for seed in seeds if violations(case, runs[seed][(noise_only, size)]["outcome"])]
-                        chosen = seeds[:per_cell] + [seed for seed in failing if seed not in seeds[:per_cell]][:failing_per_cell]
+                        if case in EXPORT_EVERY_CELL:
+                            chosen = seeds[:per_cell] + [seed for seed in failing if seed not in seeds[:per_cell]][:failing_per_cell]
+                            target = chains
+                        else:
+                            accepted = [seed for seed in failing if runs[seed][(noise_only, size)]["outcome"] == "accept"]
+                            chosen = (accepted or failing)[:1]
+                            target = others
                         for seed in sorted(chosen):
                             run = runs[seed][(reference, size)]
                             made = runs[seed]["source"]
-                            chains.append(dict(
+                            target.append(dict(
                                 seed=seed, level=level, case=case, length=length, cap_len=CAP_LEN[length],
                                 mixed=mixed, baseline_captures=captures, noise_only_fails=seed in failing,
                                 captures={phase: [dict(kind=str(c["kind"]), cause=c["cause"], x=c["x"], sigma=c["sigma"])
@@ -387,6 +415,9 @@ def export(path, results, placement, seeds, values, per_cell, failing_per_cell):
                                 ends=[[job["end"], job["end_cause"]] for job in run["jobs"]],
                                 outcome=run["outcome"],
                                 noise_only_outcome=runs[seed][(noise_only, size)]["outcome"]))
+    if others:
+        picks = np.linspace(0, len(others) - 1, min(EXPORT_OTHER_LIMIT, len(others))).round().astype(int)
+        chains += [others[index] for index in np.unique(picks)]
     data = dict(
         generated_by="dv/model/judge_sweep.py --export, run by make judge-sweep; do not edit",
         scatter=reference, no_accept=list(NO_ACCEPT), no_rollback=list(NO_ROLLBACK),
@@ -395,6 +426,103 @@ def export(path, results, placement, seeds, values, per_cell, failing_per_cell):
         chains=chains)
     Path(path).write_text(json.dumps(data, indent=1) + "\n")
     return len(chains), sum(chain["noise_only_fails"] for chain in chains)
+
+
+# Accept rate on pooled captures
+
+POOL_BANKS = ("baseline",) + RATE_CASES
+
+
+def pool_task(args):
+    """x and sigma of clean captures of one bank, draws noise draws at each window."""
+    wave, level, name, length, placement, draws = args
+    placed = placement[(wave, level)]
+    output = bank_output(wave, level, name, placed["banks"][name]["coefs"])
+    starts = scatter.window_starts(placed["samples"], length, WINDOWS)
+    rng = np.random.default_rng([wave, list(LEVELS).index(level), POOL_BANKS.index(name), length, draws])
+    nmse = np.zeros((WINDOWS, draws))
+    sigma = np.zeros((WINDOWS, draws))
+    for window, start in enumerate(starts):
+        for draw in range(draws):
+            cause, nmse[window, draw], sigma[window, draw] = make_capture(output, int(start), length, "clean", rng)
+            if cause:
+                raise AssertionError(f"a clean capture of the {name} bank ended alignment with cause {cause}")
+    return (wave, level, name, length), (nmse, sigma)
+
+
+class PoolSource:
+    """Captures of one chain from the pools: distinct windows in the chain, as Source picks them, and a
+    random noise draw at each."""
+
+    def __init__(self, seed, level, case, length, pools):
+        self.wave = WAVEFORMS[seed % len(WAVEFORMS)]
+        rng = np.random.default_rng([seed, SEED_ORDER.index(case), length, list(LEVELS).index(level), 99])
+        order = rng.permutation(WINDOWS)
+        half = WINDOWS // 2
+        self.windows = {"baseline": order[:half], "trial": order[half:]}
+        self.pools = {"baseline": pools[(self.wave, level, "baseline", length)],
+                      "trial": pools[(self.wave, level, case, length)]}
+        draws = self.pools["baseline"][0].shape[1]
+        self.draws = {phase: rng.integers(draws, size=half) for phase in ("baseline", "trial")}
+
+    def get(self, phase, index):
+        window, draw = self.windows[phase][index], self.draws[phase][index]
+        nmse, sigma = self.pools[phase]
+        return dict(kind="clean", cause=0, x=float(nmse[window, draw]), sigma=float(sigma[window, draw]))
+
+
+def rate_task(args):
+    """Outcome counts of chains first .. first + count - 1 of one rate cell."""
+    level, size, length, case, first, count, pools, value = args
+    counts = dict(accept=0, rollback=0, hold=0, frozen=0, undecided=0)
+    for seed in range(first, first + count):
+        source = PoolSource(seed, level, case, length, pools)
+        counts[run_chain(source, value, length, BASELINES[size])["outcome"]] += 1
+    return (level, size, length, case), counts
+
+
+def upper_bound(events, trials, confidence=0.95):
+    """One-sided upper confidence bound of a rate (Clopper-Pearson)."""
+    if events >= trials:
+        return 1.0
+    return float(beta.ppf(confidence, events + 1, trials - events))
+
+
+def accept_rates(pool, placement, value, chains, draws):
+    """Accept rate of every rate case in every clean cell, from chains on pooled captures."""
+    started = time.time()
+    pool_args = [(wave, level, name, length, placement, draws)
+                 for level in LEVELS for wave in WAVEFORMS for name in POOL_BANKS for length in LENGTHS]
+    pools = dict(pool.map(pool_task, pool_args))
+    print(f"{len(pools)} capture pools of {WINDOWS} windows and {draws} draws in {time.time() - started:.0f} s",
+          flush=True)
+    tasks = []
+    for level in LEVELS:
+        for size in BASELINES:
+            for length in LENGTHS:
+                for case in RATE_CASES:
+                    chosen = {key: pools[key] for key in pools if key[1] == level and key[3] == length}
+                    tasks += [(level, size, length, case, first, min(RATE_BATCH, chains - first), chosen, value)
+                              for first in range(0, chains, RATE_BATCH)]
+    totals = {}
+    for key, counts in pool.map(rate_task, tasks):
+        total = totals.setdefault(key, dict(accept=0, rollback=0, hold=0, frozen=0, undecided=0))
+        for outcome, number in counts.items():
+            total[outcome] += number
+    print(f"{len(totals) * chains} rate chains in {time.time() - started:.0f} s", flush=True)
+    lines = [f"\n### Accept rate on pooled clean captures, ADAPT_JUDGE_SCATTER = {value:g}\n",
+             f"{chains} chains per cell. Each chain takes distinct windows of the {WINDOWS} of its waveform and one of "
+             f"{draws} noise draws at each, so the rates rest on those windows and draws. The bound is the one-sided "
+             "95% upper bound of the accept rate.\n",
+             "| baseline bank | baseline | N | trial bank | accept | accept rate | upper bound | rollback, reject | hold |",
+             "| --- | --- | --- | --- | --- | --- | --- | --- | --- |"]
+    for (level, size, length, case), total in totals.items():
+        accepts = total["accept"]
+        lines.append(f"| {level} | {size} ({BASELINES[size]}) | {length} | {case} | {accepts} | {accepts / chains:.2e} | "
+                     f"{upper_bound(accepts, chains):.2e} | {total['rollback']} | {total['hold']}"
+                     + (f" (+{total['frozen'] + total['undecided']} frozen or undecided)"
+                        if total["frozen"] + total["undecided"] else "") + " |")
+    return "\n".join(lines) + "\n", totals
 
 
 # Main
@@ -412,6 +540,9 @@ def main():
     parser.add_argument("--export-failing", type=int, default=2,
                         help="further seeds per cell in the export on which the noise-only judge fails")
     parser.add_argument("--reuse", action="store_true", help="take the bank placement of an earlier run from --out")
+    parser.add_argument("--rate-chains", type=int, default=RATE_CHAINS,
+                        help="chains per cell for the accept rate of the worse banks on pooled captures (0 skips it)")
+    parser.add_argument("--rate-draws", type=int, default=RATE_DRAWS, help="noise draws per window in each pool")
     args = parser.parse_args()
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -440,7 +571,10 @@ def main():
             results[key] = runs
             if len(results) % 128 == 0:
                 print(f"{len(results)} of {len(tasks)} chains, {time.time() - started:.0f} s", flush=True)
-    print(f"{len(results)} chains in {time.time() - started:.0f} s", flush=True)
+        print(f"{len(results)} chains in {time.time() - started:.0f} s", flush=True)
+        rates = ""
+        if args.rate_chains:
+            rates, _ = accept_rates(pool, placement, values[0], args.rate_chains, args.rate_draws)
 
     report = []
     failed = False
@@ -452,7 +586,7 @@ def main():
         report.append(f"\n### ADAPT_JUDGE_SCATTER = {value:g}: {verdict}\n\n{table(rows)}\n")
         if failures:
             report.append("Failures:\n\n" + "\n".join(f"- {line}" for line in failures) + "\n")
-    text = "".join(report)
+    text = "".join(report) + rates
     print(text)
     (out / "tables.md").write_text(text)
     with open(out / "results.json", "w") as handle:

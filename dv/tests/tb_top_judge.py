@@ -3,6 +3,7 @@
 import cocotb
 import numpy as np
 
+from cases import adapt_two_carrier as case
 from dfe_env import expect
 from mtp_model import coef
 from mtp_model.coef import End
@@ -22,15 +23,34 @@ HOLD_JOBS = 72
 # Banks under trial against the bank on air, in dB of NMSE
 UNCHANGED_DB = 0.0
 SLIGHTLY_WORSE_DB = 0.5
+JUST_WORSE_DB = 1.5
 WORSE_DB = 2.0
 BETTER_DB = -3.0
 MUCH_WORSE_DB = 4.0
 
+# Sparse drops on the trial captures: one feedback clock in DROP_PERIOD, so an 8,192-sample
+# capture carries at most 32 dropped clocks (64 samples) and passes a drop limit of 64.
+DROP_PERIOD = 130
+DROP_LIMIT = 64
+DROP_CLOCKS = 4_000_000
+DROPPED_WORD = 0x0002
+LEAST_DROPPED = 40
 
-async def judged_trial(dut, seed, trial_db, cap_len):
-    """One bank under trial, judged job by job, until the judge decides it or rolls it back at its eighth capture."""
+# Hold release. With this interval the timer of a chain that does not hold runs out 65,536
+# clocks after its job end, well inside the wait.
+HOLD_RELEASE_JOBS = 120
+SKIP_INTERVAL = 4096
+SKIP_WAIT_CLOCKS = 16 * SKIP_INTERVAL + 150_000
+TIMER_JOB_CLOCKS = 16 * SKIP_INTERVAL + 300_000
+
+
+async def judged_trial(dut, seed, trial_db, cap_len, impair=None):
+    """One bank under trial, judged job by job, until the judge decides it or rolls it back at its eighth capture.
+
+    impair(bench, probe) runs once the trial is on air, and its check once the trial has ended."""
     log = dut._log.info
     bench, probe, replay, noise, first = await noisy_trial(dut, seed, trial_db, cap_len, BASELINE_JOBS)
+    check = await impair(bench, probe) if impair is not None else None
     baseline = replay.state.baseline
     expect(baseline is not None, "the model has no baseline with the trial on air")
     baseline_mean, baseline_count = float(baseline.mean()), baseline.count
@@ -38,6 +58,8 @@ async def judged_trial(dut, seed, trial_db, cap_len):
     # Follow the trial set, because an accept moves it into the baseline
     trial = replay.state.trial
     outcome, captures = await trial_outcome(bench, probe, replay, noise, first, log)
+    if check is not None:
+        check(log)
     status, counts = await check_chain_state(bench, replay, "after the trial")
     log(f"outcome {outcome} after {captures} trial captures of {2048 << cap_len} samples ({first + captures} jobs); "
         f"baseline of {baseline_count} at {baseline_mean:.4e}, trial mean {float(trial.mean()):.4e} "
@@ -63,9 +85,9 @@ async def never_rejected(dut, seed, trial_db, cap_len=SHORT_CAP_LEN):
            f"its trial capture {captures}")
 
 
-async def never_accepted(dut, seed, trial_db, cap_len=SHORT_CAP_LEN):
-    """A bank 2 dB or more worse is rolled back with a reject or undecided at its eighth capture, and never accepted."""
-    outcome, captures, status = await judged_trial(dut, seed, trial_db, cap_len)
+async def never_accepted(dut, seed, trial_db, cap_len=SHORT_CAP_LEN, impair=None):
+    """A bank more than 1 dB worse is rolled back with a reject or undecided at its eighth capture, and never accepted."""
+    outcome, captures, status = await judged_trial(dut, seed, trial_db, cap_len, impair)
     expect(outcome != "accepted", f"a bank {trial_db:+.1f} dB worse was accepted at its trial capture {captures}")
     expect(status["trial"] == 0 and status["active_bank"] == status["good_bank"] == 0,
            f"the worse bank stays on air or became the last good bank: {status}")
@@ -156,3 +178,138 @@ async def better_bank_seed_88(dut):
 @cocotb.test(timeout_time=4000, timeout_unit="ms")
 async def better_bank_long_captures_seed_90(dut):
     await never_rejected(dut, 90, BETTER_DB, LONG_CAP_LEN)
+
+
+# Bank 1.5 dB worse, past the 1 dB limit by less than the 2 dB cases
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def just_worse_bank_seed_93(dut):
+    await never_accepted(dut, 93, JUST_WORSE_DB)
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def just_worse_bank_long_captures_seed_94(dut):
+    await never_accepted(dut, 94, JUST_WORSE_DB, LONG_CAP_LEN)
+
+
+# Bank 2 dB worse with sparse drops on its trial captures
+
+async def sparse_drops(bench, probe):
+    """Raise the drop limit and drop one feedback clock in DROP_PERIOD from here on.
+
+    Returns the check that every capture taken since carried drops and passed screening."""
+    await bench.dfe.write("OBS_DROP_LIMIT", DROP_LIMIT)
+    await bench.dfe.commit()
+    bench.loop.add_episode("drop", bench.loop.clock, DROP_CLOCKS, period=DROP_PERIOD)
+    taken = len(probe.jobs)
+
+    def check(log):
+        dropped = [int(np.sum(job.fb == DROPPED_WORD)) for job in probe.jobs[taken:]]
+        log(f"dropped samples in the trial captures: {dropped}")
+        expect(dropped and min(dropped) >= LEAST_DROPPED,
+               f"a trial capture carries fewer than {LEAST_DROPPED} dropped samples: {dropped}")
+
+    return check
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def worse_bank_dropped_samples_seed_95(dut):
+    await never_accepted(dut, 95, WORSE_DB, LONG_CAP_LEN, impair=sparse_drops)
+
+
+# Hold release
+
+async def set_interval(bench, interval):
+    await bench.dfe.write("CH_ADAPT_INTERVAL", interval, 0)
+    await bench.dfe.commit()
+
+
+async def timer_job(bench, probe, replay, noise, label, log):
+    """A job that the chain's timer starts, judged as judged_job does.
+
+    judged_job requests its job, so we stand the bench's job in with a wait for the next end."""
+    bench.job = lambda: bench.wait_job(max_clocks=TIMER_JOB_CLOCKS)
+    try:
+        return await judged_job(bench, probe, replay, noise, label, log)
+    finally:
+        del bench.job
+
+
+async def jobs_until_hold(bench, probe, replay, noise, number, log, arm=False):
+    """Requested jobs until the chain holds. Returns the job count and whether the timer is armed.
+
+    With arm, the job that can make the chain hold (a trial at its seventh capture against a full
+    baseline) runs with SKIP_INTERVAL, and if that job decides the trial instead, the interval goes
+    back to never before the next request. The timer then runs out while that job is in flight."""
+    armed = False
+    while not replay.state.hold:
+        expect(number < HOLD_RELEASE_JOBS, f"the chain did not hold within {HOLD_RELEASE_JOBS} jobs")
+        state = replay.state
+        if arm and state.trial is not None and state.trial.count == TRIAL_CAPTURES - 1 \
+                and state.baseline.count == coef.MAX_BASELINE:
+            await set_interval(bench, SKIP_INTERVAL)
+            armed = True
+        number += 1
+        result, _ = await judged_job(bench, probe, replay, noise, f"job {number}", log)
+        expect(result.end != End.REJECT, f"job {number}: the unchanged bank was rejected: {result}")
+        if armed and not replay.state.hold:
+            await set_interval(bench, case.INTERVAL_NEVER)
+            armed = False
+    return number, armed
+
+
+@cocotb.test(timeout_time=12000, timeout_unit="ms")
+async def hold_released_by_job_and_commit_seed_96(dut):
+    """J-5: a chain that holds is skipped by its timer, and a software job or a transmit commit releases it."""
+    log = dut._log.info
+    bench, probe, replay, noise, number = await noisy_trial(dut, 96, UNCHANGED_DB, SHORT_CAP_LEN, BASELINE_JOBS)
+    number, armed = await jobs_until_hold(bench, probe, replay, noise, number, log, arm=True)
+    status, counts = await check_chain_state(bench, replay, "at the first hold")
+    log(f"held after {number} jobs; status {status}; counts {counts}")
+    expect(armed, "the hold came on a job that ran without the short interval")
+
+    # Skipped while it holds, though its timer has run out
+    await bench.harness.wait_cycles(SKIP_WAIT_CLOCKS)
+    skipped = await bench.counts()
+    adapt = await bench.dfe.read("ADAPT_STATUS")
+    busy = bench.field(adapt, "ADAPT_STATUS", "BUSY") or bench.field(adapt, "ADAPT_STATUS", "QUEUED")
+    log(f"{SKIP_WAIT_CLOCKS} clocks later: counts {skipped}, ADAPT_STATUS {adapt:#x}")
+    expect(skipped["jobs"] == counts["jobs"] and not busy,
+           f"the scheduler started a job of the holding chain: counts {counts} -> {skipped}, ADAPT_STATUS {adapt:#x}")
+    await check_chain_state(bench, replay, "after the wait")
+
+    # A software job is taken and releases the hold. The coefficient manager model has no job
+    # start, so we clear its hold by hand, as the manager does when it accepts the job.
+    replay.state.hold = False
+    number += 1
+    result, _ = await judged_job(bench, probe, replay, noise, f"job {number} (software, holding)", log)
+    status, _ = await check_chain_state(bench, replay, "after the software job")
+    expect(status["hold"] == 0, f"the software job left the hold: {status}")
+
+    # Released, the chain is served by its timer again
+    await set_interval(bench, case.INTERVAL_NEVER)
+    number += 1
+    result, _ = await timer_job(bench, probe, replay, noise, f"job {number} (timer)", log)
+    await check_chain_state(bench, replay, "after the timer's job")
+
+    # Hold again, then a commit of the interval alone keeps it and a transmit commit releases it
+    number, _ = await jobs_until_hold(bench, probe, replay, noise, number, log)
+    await check_chain_state(bench, replay, "at the second hold")
+    await set_interval(bench, case.INTERVAL_NEVER)
+    status, _ = await check_chain_state(bench, replay, "after a commit of the interval")
+    expect(status["hold"] == 1, f"a commit without a transmit change released the hold: {status}")
+    config = bench.config[0].with_carrier(0, gain=7000)
+    await bench.dfe.write_chain(0, config)
+    await bench.dfe.commit()
+    bench.config[0] = config
+    replay.model.tx_change(0)
+    status, _ = await check_chain_state(bench, replay, "after the transmit commit")
+    expect(status["hold"] == 0 and status["baseline"] == 0 and status["trial"] == 0,
+           f"the transmit commit left the hold, the baseline or a trial: {status}")
+
+    # The next software job starts over with a measurement
+    number += 1
+    result, _ = await judged_job(bench, probe, replay, noise, f"job {number} (after the commit)", log)
+    expect(result.end == End.MEASURE, f"the first job after the transmit commit ended {result}")
+    await check_chain_state(bench, replay, "at the end")
+    await bench.finish()

@@ -18,6 +18,10 @@ CASES = [
     "better_bank_seed_87",
     "better_bank_seed_88",
     "better_bank_long_captures_seed_90",
+    "just_worse_bank_seed_93",
+    "just_worse_bank_long_captures_seed_94",
+    "worse_bank_dropped_samples_seed_95",
+    "hold_released_by_job_and_commit_seed_96",
 ]
 
 # Known issues, each with its reason; these run on their own and are expected to fail
