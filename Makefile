@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := mtp_dfe mtp_dfe_1ch
 
-.PHONY: all lint test coverage formal mutants elab timing synth pnr pnr-report pnr-synth-report gl gl-netlist gl-sim gl-reset tables regs clean
+.PHONY: all lint test coverage formal mutants elab timing synth pnr pnr-report pnr-synth-report gl gl-netlist gl-sim gl-reset tables regs judge-scatter judge-sweep judge-sweep-bug clean
 
 all: lint test elab
 
@@ -57,8 +57,8 @@ synth:
 	exit $$status
 
 # Unit layouts, one ORFS run per unit under $(BUILD)/pnr/<unit>
-PNR_UNITS ?= cfr_generator dma out duc_nco dpd_hb obs top_logic fp_i2f
-PNR_SYNTH_UNITS ?= cap cfg coef duc_fir cfr_parts align_parts solve_fp dpd_branch adapt_solve
+PNR_UNITS ?= cfr_generator dma out duc_nco dpd_hb obs top_logic fp_i2f cap duc_fir align_power
+PNR_SYNTH_UNITS ?= cfg coef cfr_parts align_parts solve_fp dpd_branch adapt_solve align_control align_reader solve_parts
 NUM_CORES ?= 3
 PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$* \
   WORK_HOME=$(abspath $(BUILD))/pnr/$* NUM_CORES=$(NUM_CORES)
@@ -86,13 +86,20 @@ pnr-synth-report:
 
 # Gate-level checks on a synthesized netlist. GL_SIM names the cocotb check in
 # dv/gl/run_gl.py that Verilator runs on the netlist with its cells as logic.
-# GL_WITH_RTL=1 lets RTL stand in for the units that the netlist does not define.
+# GL_WITH_RTL=1 lets RTL stand in for the units that the netlist does not define, or
+# that GL_UNITS, a list of units with the top among them, leaves out.
+# The reset check runs in Icarus on the same logic, or with GL_CELLS=models on the
+# ASAP7 cell models, which need about twice the memory. GL_UNKNOWN_PARTS names the
+# part types whose outputs it holds unknown.
 GL_NETLIST ?=
 GL_TOP ?= mtp_dfe
 GL_PARAMS ?= NumChains=1
 GL_SIM ?= transmit
 GL_JOBS ?= 2
 GL_WITH_RTL ?=
+GL_UNITS ?=
+GL_CELLS ?= logic
+GL_UNKNOWN_PARTS ?=
 GL_LOGIC = $(abspath $(BUILD))/gl/$(GL_TOP)_logic.v
 
 gl: gl-reset gl-sim
@@ -100,15 +107,16 @@ gl: gl-reset gl-sim
 gl-netlist:
 	@test -n "$(GL_NETLIST)" || { echo "GL_NETLIST is not set"; exit 1; }
 	$(PYTHON) syn/gl/gl_netlist.py $(GL_NETLIST) $(GL_LOGIC) --top $(GL_TOP) --jobs $(GL_JOBS) \
-	  $(addprefix --parameter ,$(GL_PARAMS))
+	  $(addprefix --parameter ,$(GL_PARAMS)) $(if $(GL_UNITS),--units $(GL_UNITS))
 
 gl-sim: gl-netlist
 	MTP_BUILD=$(abspath $(BUILD))/sim $(PYTHON) dv/gl/run_gl.py $(GL_SIM) $(GL_LOGIC) --jobs $(GL_JOBS) \
 	  $(if $(GL_WITH_RTL),--with-rtl)
 
-gl-reset:
+gl-reset: $(if $(filter logic,$(GL_CELLS)),gl-netlist)
 	@test -n "$(GL_NETLIST)" || { echo "GL_NETLIST is not set"; exit 1; }
-	$(PYTHON) dv/gl/reset_check.py $(GL_NETLIST) $(abspath $(BUILD))/gl/reset --top $(GL_TOP)
+	$(PYTHON) dv/gl/reset_check.py $(if $(filter logic,$(GL_CELLS)),$(GL_LOGIC) --logic,$(GL_NETLIST)) \
+	  $(abspath $(BUILD))/gl/reset --top $(GL_TOP) $(if $(GL_UNKNOWN_PARTS),--unknown-parts $(GL_UNKNOWN_PARTS))
 
 tables:
 	$(PYTHON) scripts/gen_tables.py

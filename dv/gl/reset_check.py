@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Reset check of a synthesized netlist in Icarus with the ASAP7 cell models."""
+"""Reset check of a synthesized netlist in Icarus, from unknown flop values."""
 
 import argparse
 import os
@@ -16,6 +16,9 @@ sys.path.insert(0, str(ROOT / "syn" / "gl"))
 from gl_netlist import MACRO_MODELS, check_macro_models  # noqa: E402
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+|reg\s+)?(\[\d+:\d+\]\s+)?\\?(\S+?)\s*;")
+MODULE = re.compile(r"^module\s+\\?([\w$]+)\s*\(")
+INSTANCE = re.compile(r"^\s+\\?([\w$]+)\s+(\\?\S+)\s*\($")
+MACROS = ("fakeram7_256x256", "fakeram7_64x256", "fakeregfile_128x64")
 
 # Control outputs of the top level, and of the units that are also checked on their own
 CONTROLS = {
@@ -59,7 +62,75 @@ def top_ports(netlists, top):
     sys.exit(f"no ports of {top} found in the netlist")
 
 
-def testbench(top, ports, controls, reset_clocks, run_clocks):
+def hierarchy(netlists):
+    """The instances of each module, as (type, name) pairs."""
+    instances = {}
+    current = None
+    for netlist in netlists:
+        with open(netlist) as handle:
+            for line in handle:
+                match = MODULE.match(line)
+                if match:
+                    current = instances.setdefault(match.group(1), [])
+                    continue
+                match = INSTANCE.match(line)
+                if match and current is not None and not match.group(1).endswith("_ASAP7_75t_R"):
+                    current.append(match.groups())
+    return instances
+
+
+def macro_paths(instances, top):
+    """Hierarchical names of every macro below the top, from inside the testbench."""
+    paths = []
+    pending = [("u_dut", top)]
+    while pending:
+        path, module = pending.pop()
+        for kind, name in instances.get(module, []):
+            # An escaped name ends at the space that follows it
+            child = f"{path}.{name} " if name.startswith("\\") else f"{path}.{name}"
+            if kind in MACROS:
+                paths.append((child, kind))
+            elif kind in instances:
+                pending.append((child, kind))
+    return sorted(paths)
+
+
+def hold_unknown(netlist, copy, types):
+    """Copy of a logic netlist in which every part of the given types drives unknown outputs.
+
+    A type also names its indexed groups (mtp_cfr_generator_3 for mtp_cfr_generator).
+    Returns the names of the modules replaced.
+    """
+    pattern = re.compile(rf"(?:{'|'.join(re.escape(kind) for kind in types)})(?:_\d+)?")
+    replaced = []
+    skipping = header = False
+    with open(netlist) as source, open(copy, "w") as target:
+        for line in source:
+            match = MODULE.match(line)
+            if match and pattern.fullmatch(match.group(1)):
+                replaced.append(match.group(1))
+                skipping = True
+                header = True
+            if skipping and header:
+                # A long port list goes on over several lines
+                header = not line.rstrip().endswith(");")
+                target.write(line)
+                continue
+            if skipping:
+                port = PORT.match(line)
+                if port:
+                    target.write(line)
+                    if port.group(1) == "output":
+                        target.write(f"  assign \\{port.group(3)} = 'bx;\n")
+                elif line.startswith("endmodule"):
+                    skipping = False
+                    target.write(line)
+                continue
+            target.write(line)
+    return replaced
+
+
+def testbench(top, ports, controls, macros, reset_clocks, run_clocks):
     lines = ["module mtp_gl_reset_tb;", "  logic clk = 1'b0;", "  logic rst_n = 1'b0;"]
     for name, (direction, width) in ports.items():
         if name in ("clk", "rst_n"):
@@ -79,13 +150,42 @@ def testbench(top, ports, controls, reset_clocks, run_clocks):
         lines.append("      errors++;")
         lines.append("    end")
     lines.append("  endtask")
+
+    # A macro model skips a write whose enable or address is unknown. Once a word may hold a
+    # known value, such a write could leave it known where the netlist would change it.
+    lines.append("  int macro_errors = 0;")
+    lines.append(f"  bit written[{max(len(macros), 1)}];")
+    lines.append("  task automatic check_macros(input int cycle);")
+    for index, (path, kind) in enumerate(macros):
+        if kind.startswith("fakeregfile"):
+            ce, we, addr = (f"{path}.{pin}" for pin in ("wen_in", "wen_in", "waddr_in"))
+        else:
+            ce, we, addr = (f"{path}.{pin}" for pin in ("ce_in", "we_in", "addr_in"))
+        name = path.replace(chr(92), "").replace(" ", "")
+        unknown = f"$isunknown({ce}) || $isunknown({we}) || $isunknown({addr})"
+        lines.append(f"    if (written[{index}] && {ce} !== 1'b0 && {we} !== 1'b0 && ({unknown})) begin")
+        lines.append(f"      if (macro_errors < 40) $display(\"cycle %0d: {name} enable %b %b address %h\", "
+                     f"cycle, {ce}, {we}, {addr});")
+        lines.append("      macro_errors++;")
+        lines.append("    end")
+        lines.append(f"    if ({ce} === 1'b1 && {we} === 1'b1 && !$isunknown({addr})) written[{index}] = 1'b1;")
+    lines.append("  endtask")
+    lines.append("  initial begin")
+    lines.append(f"    #1 check_macros(-{reset_clocks});")
+    lines.append(f"    for (int cycle = 1 - {reset_clocks}; cycle <= {run_clocks}; cycle++) @(negedge clk) check_macros(cycle);")
+    lines.append("  end")
+
     lines.append("  initial begin")
     lines.append(f"    repeat ({reset_clocks}) @(posedge clk);")
     lines.append("    @(negedge clk) check(0);")
     lines.append("    rst_n = 1'b1;")
     lines.append(f"    for (int cycle = 1; cycle <= {run_clocks}; cycle++) @(negedge clk) check(cycle);")
-    lines.append("    if (errors == 0) $display(\"RESET_CHECK passed\");")
-    lines.append("    else $display(\"RESET_CHECK failed with %0d unknown samples\", errors);")
+    lines.append("    #1;")
+    lines.append(f"    $display(\"{len(macros)} macros, %0d samples with a possible write of unknown enable or address\", "
+                 "macro_errors);")
+    lines.append("    if (errors == 0 && macro_errors == 0) $display(\"RESET_CHECK passed\");")
+    lines.append("    else $display(\"RESET_CHECK failed with %0d unknown control samples and %0d macro samples\", "
+                 "errors, macro_errors);")
     lines.append("    $finish;")
     lines.append("  end")
     lines.append("endmodule")
@@ -99,13 +199,22 @@ def main():
     parser.add_argument("--top", required=True, choices=sorted(CONTROLS))
     parser.add_argument("--reset-clocks", type=int, default=16)
     parser.add_argument("--run-clocks", type=int, default=200)
+    parser.add_argument("--logic", action="store_true",
+                        help="the netlist is the logic that syn/gl/gl_netlist.py wrote, so no cell models are read")
+    parser.add_argument("--unknown-parts", nargs="+", default=[], metavar="TYPE",
+                        help="parts of a logic netlist whose outputs are held unknown")
     args = parser.parse_args()
+    if args.unknown_parts and not (args.logic and len(args.netlist) == 1):
+        sys.exit("--unknown-parts needs one logic netlist")
 
-    flow_home = os.environ.get("FLOW_HOME")
-    if not flow_home:
-        sys.exit("FLOW_HOME is not set, so the ASAP7 cell models cannot be found")
-    cell_dir = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
-    cell_models = sorted(cell_dir.glob("*RVT*.v")) + [cell_dir / "empty.v"]
+    # A logic netlist needs about half the memory of the cell models in Icarus
+    cell_models = []
+    if not args.logic:
+        flow_home = os.environ.get("FLOW_HOME")
+        if not flow_home:
+            sys.exit("FLOW_HOME is not set, so the ASAP7 cell models cannot be found")
+        cell_dir = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
+        cell_models = sorted(cell_dir.glob("*RVT*.v")) + [cell_dir / "empty.v"]
 
     ports = top_ports(args.netlist, args.top)
     controls = CONTROLS[args.top]
@@ -115,14 +224,38 @@ def main():
 
     check_macro_models()
     args.build.mkdir(parents=True, exist_ok=True)
+    netlists = [path.resolve() for path in args.netlist]
+    if args.unknown_parts:
+        # A gate turns an unknown input into an unknown output or into the value it has anyway,
+        # and so does a flop while its reset is known and a macro while its enable is known.
+        # So a control output that is known with these parts unknown is the same with them in place.
+        copy = args.build / "netlist_unknown_parts.v"
+        replaced = hold_unknown(netlists[0], copy, args.unknown_parts)
+        if not replaced:
+            sys.exit(f"no part of the types {', '.join(args.unknown_parts)} in the netlist")
+        print(f"outputs held unknown: {', '.join(replaced)}")
+        netlists = [copy]
+    instances = hierarchy(netlists)
+    if args.unknown_parts:
+        counts = {}
+        pending = [args.top]
+        while pending:
+            module = pending.pop()
+            for kind, _ in instances.get(module, []):
+                if kind in instances:
+                    counts[kind] = counts.get(kind, 0) + 1
+                    pending.append(kind)
+        print(f"{sum(counts.get(name, 0) for name in replaced)} part instances held unknown")
+    macros = macro_paths(instances, args.top)
     bench = args.build / "mtp_gl_reset_tb.sv"
-    bench.write_text(testbench(args.top, ports, controls, args.reset_clocks, args.run_clocks))
+    bench.write_text(testbench(args.top, ports, controls, macros, args.reset_clocks, args.run_clocks))
     image = args.build / "reset_check.vvp"
     compile_cmd = ["iverilog", "-g2012", "-o", str(image), "-s", "mtp_gl_reset_tb"]
-    netlists = [path.resolve() for path in args.netlist]
     compile_cmd += [str(path) for path in cell_models + MACRO_MODELS + netlists + [bench]]
     began = time.monotonic()
-    if subprocess.run(compile_cmd).returncode != 0:
+    compiler = subprocess.run(compile_cmd, capture_output=True, text=True)
+    if compiler.returncode != 0:
+        print("\n".join(compiler.stdout.splitlines()[:20] + compiler.stderr.splitlines()[:20]))
         sys.exit("iverilog failed")
     compiled = time.monotonic()
     compile_memory = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss
@@ -130,8 +263,8 @@ def main():
     print(result.stdout, end="")
     print(result.stderr, end="", file=sys.stderr)
     peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss
-    print(f"iverilog {compiled - began:.0f} s, {compile_memory / 1e6:.1f} GB; "
-          f"vvp {time.monotonic() - compiled:.0f} s, peak of both {peak / 1e6:.1f} GB")
+    print(f"iverilog {compiled - began:.0f} s, {compile_memory / 1e6:.2f} GB; "
+          f"vvp {time.monotonic() - compiled:.0f} s, peak of both {peak / 1e6:.2f} GB")
     passed = result.returncode == 0 and "RESET_CHECK passed" in result.stdout
     print(f"{int(passed)} passed, {int(not passed)} failed")
     return 0 if passed else 1

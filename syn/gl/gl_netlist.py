@@ -20,6 +20,9 @@ CELL_LIBS = [
     "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz",
 ]
 MACROS = ["fakeram7_256x256", "fakeram7_64x256", "fakeregfile_128x64"]
+# The modules that make synth keeps apart; every other module of a netlist is a part of one
+UNITS = {"mtp_dfe", "mtp_chain", "mtp_cfg", "mtp_obs", "mtp_cap", "mtp_dma", "mtp_out", "mtp_coef", "mtp_align",
+         "mtp_adapt", "mtp_duc", "mtp_cfr", "mtp_dpd"}
 MACRO_MODELS = [ROOT / "rtl" / "common" / "macros" / f"{name}.sv" for name in MACROS]
 MODULE = re.compile(r"^module\s+\\?(\S+?)\s*\(.*?^endmodule\b", re.S | re.M)
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+|reg\s+)?(\[\d+:\d+\]\s+)?\\?(\S+?)\s*;", re.M)
@@ -87,6 +90,39 @@ def stub(name, body):
     return f"(* blackbox *)\n{header}\n{ports}endmodule\n"
 
 
+def select(modules, top, units):
+    """The named units and every module below them, so that the rest can come from RTL."""
+    if top not in units:
+        sys.exit(f"the units kept must include the top {top}")
+    unknown = sorted(set(units) - set(modules))
+    if unknown:
+        sys.exit(f"not in the netlist: {', '.join(unknown)}")
+    kept = set()
+    pending = list(units)
+    while pending:
+        name = pending.pop()
+        if name in kept:
+            continue
+        kept.add(name)
+        pending += [kind for kind in INSTANCE.findall(modules[name]) if kind in modules and kind not in UNITS]
+    return {name: body for name, body in modules.items() if name in kept}
+
+
+def instance_counts(modules, top):
+    """How many times each module is instanced below the top, the top once."""
+    children = {name: INSTANCE.findall(body) for name, body in modules.items()}
+    counts = {}
+
+    def visit(name, copies):
+        counts[name] = counts.get(name, 0) + copies
+        for kind in children[name]:
+            if kind in modules:
+                visit(kind, copies)
+
+    visit(top, 1)
+    return counts
+
+
 def expand(name, work, libs):
     """Replace the cells of one module by their Liberty functions; other modules stay instances."""
     script = [f"read_liberty -ignore_miss_func {lib}" for lib in libs["cells"]]
@@ -96,6 +132,10 @@ def expand(name, work, libs):
         f"read_verilog {work / 'modules' / (name + '.v')}",
         f"hierarchy -top {name}",
         "flatten",
+        # Constants and duplicate gates are folded with unknown values kept as they are,
+        # which takes about a third of the nets out and a quarter of the Icarus memory.
+        "opt_expr -keepdc",
+        "opt_merge",
         "opt_clean -purge",
         f"write_verilog -noattr {work / 'expanded' / (name + '.v')}",
     ]
@@ -114,6 +154,8 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--parameter", action="append", default=[], metavar="NAME=VALUE",
                         help="parameter the testbench sets on the top, declared with the value it was built for")
+    parser.add_argument("--units", nargs="+", metavar="MODULE",
+                        help="keep only these modules and the parts below them, the top among them")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
@@ -124,17 +166,20 @@ def main():
     modules = split_modules(args.netlist)
     if args.top not in modules:
         sys.exit(f"module {args.top} not found in the netlist")
+    stubs = {name: stub(name, body) for name, body in modules.items()}
+    if args.units:
+        modules = select(modules, args.top, args.units)
 
     # One Yosys run per module keeps the memory to that of the largest unit
     work = args.output.with_suffix(".work")
     for sub in ("modules", "stubs", "expanded", "logs"):
         (work / sub).mkdir(parents=True, exist_ok=True)
-    stubs = {name: stub(name, body) for name, body in modules.items()}
     for name, body in modules.items():
         (work / "modules" / f"{name}.v").write_text(body + "\n")
         (work / "stubs" / f"{name}.v").write_text("".join(text for other, text in stubs.items() if other != name))
     cells = {name: len(CELL.findall(body)) for name, body in modules.items()}
     instanced = {kind for body in modules.values() for kind in INSTANCE.findall(body)}
+    copies = instance_counts(modules, args.top)
     absent = sorted(kind for kind in instanced
                     if kind not in modules and kind not in MACROS and not kind.endswith("_ASAP7_75t_R"))
     del modules
@@ -162,10 +207,11 @@ def main():
 
     seconds = {name: spent for name, _, spent, _ in finished}
     for name in largest_first:
-        print(f"{name}: {cells[name]} cells, {seconds[name]:.0f} s")
+        print(f"{name}: {cells[name]} cells, {copies.get(name, 0)} instances, {seconds[name]:.0f} s")
     peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1e6
-    print(f"{len(cells)} modules, {sum(cells.values())} cells in {time.monotonic() - began:.0f} s, "
-          f"largest Yosys run {peak:.1f} GB, written to {args.output}")
+    total = sum(cells[name] * copies.get(name, 0) for name in cells)
+    print(f"{len(cells)} modules, {sum(cells.values())} cells, {total} cells with every instance counted, "
+          f"in {time.monotonic() - began:.0f} s, largest Yosys run {peak:.1f} GB, written to {args.output}")
     if absent:
         print(f"instanced but not in the netlist: {', '.join(absent)}")
 
