@@ -18,6 +18,7 @@ Metope-DFE
    spec/align
    spec/engine
    verification
+   implementation
    test_plan
    design_review
    known_issues

@@ -14,37 +14,40 @@ Features not built
    * - item
      - state
    * - Unit layouts (``make pnr``)
-     - Eight layouts pass (one CFR pulse generator, the AXI manager, the output stage, the
-       carrier NCO, the DPD half-band, the observation path, the top level's reset tree with
-       the LUT write merge, and the integer-to-float converter in its release 1.0 form). The
-       capture memory with its new hand-placed floorplan passed global routing (setup 89.2 ps,
-       hold 20.1 ps) and was stopped in detailed routing to free memory for a CI run. It
-       needs one detailed routing run with about 10 GB free, and its 2,041 hold buffers point
-       to a clock tree with a buffer at each macro. The register file (of release 1.0), a DUC
-       filter rail and the CFR peak engine with clipper and pulse store are globally routed
-       only. The coefficient manager, an alignment lane with the Farrow filter and the
-       solver's floating-point lane are synthesized only, and one DPD branch and the whole
-       solver are too large for this machine. The README, section Place and route, lists
-       every module that no passing layout contains, with the reason.
+     - Twelve layouts pass, the capture memory with its eight hand-placed macros among them.
+       After their second attempt, over two sessions, these have not passed: the CFR peak
+       engine with clipper and pulse store (``cfr_parts``) is routed with no DRC violation but
+       misses hold at BC by 2.5 ps on five pulse-store macro write pins fed straight from its
+       input port, the coefficient manager was stopped in detailed routing and the register
+       file in clock tree synthesis to free memory for the CI run, and an alignment lane with
+       the Farrow filter and the solver's floating-point lane did not get a run. One DPD
+       branch, the whole solver, a CFR stage, a DUC carrier, the correlator, the Gram and the
+       engine's NMSE unit are too large for one layout here, and no reduced-size parameter was
+       added for them. Implementation (section Place and route) lists every module that no
+       passing layout contains, with the reason.
    * - Gate-level checks on the one-chain netlist (``make gl-reset``, ``make gl-sim``)
-     - Not run on the whole one-chain netlist (1,899,939 cells), because at about 16 GB
-       (Verilator) and 11 GB (Icarus) per million gate-level cells it needs about 30 GB and
-       21 GB, more than this 23 GB machine has. ``make gl-sim`` passed on the largest part that fitted
-       (394,581 cells at gate level, the DUC, CFR, DPD and engine in RTL), and ``make
-       gl-reset`` passed on seven unit netlists alone. No reset check ran at the top level.
-       The module netlists came from an earlier ``make synth`` run whose RTL differs slightly
-       in the top level, register file, capture memory and coefficient manager.
+     - The whole one-chain netlist (about two million cells) needs about 13 GB in Icarus and
+       20 GB in Verilator, which the layout runs did not leave free. So the Verilator runs
+       take one or two units at gate level each and the reset check holds the data-path parts
+       unknown. The CFR and alignment runs (with COEF, OBS and DMA) ran on the netlist of
+       the current RTL. The DPD, DUC and OUT runs, the engine's run and the top-level reset
+       check ran on a netlist written a few hours earlier from the same work, whose DPD, COEF
+       and engine differ from the current ones (a rerun of the engine's case on the current
+       netlist had not finished at landing), and the ``dma`` check did not run. See
+       Implementation (section Gate-level checks).
 
 Timing
 ------
 
 Setup timing before layout has been run per unit (``make timing``), where every data path
 meets 2.713 ns. The figures have no wire load and an ideal clock, and neither hold timing nor
-the fast corner was checked. ``make synth`` times the linked netlist of each build whole,
-paths between units included, and every data path meets 2.713 ns in both. The worst paths
-run from time alignment into the adaptation engine's basis generator (726.4 ps). Hold and
+the fast corner was checked. ``make synth`` times the linked netlist of the one-chain build whole,
+paths between units included, and every data path meets 2.713 ns. The worst paths run from
+time alignment into the adaptation engine's basis generator (680.3 ps). The linked
+four-chain netlist was not timed on the current RTL, because OpenSTA needs about 13.7 GB for
+it, more than the layout runs left free. Hold and
 the fast corner are not checked before layout. The layout flow (``make pnr``) times both corners
-after routing, but only of the units it holds (README, section Place and route).
+after routing, but only of the units it holds (Implementation, section Place and route).
 
 Each layout holds one unit or part of one, so no path between units is timed after routing.
 Its ports get a budget instead: a third of the period on each side, and a 20 ps minimum

@@ -1,0 +1,891 @@
+Implementation
+==============
+
+This document gives the results of synthesis, layout and the gate-level checks, with the make
+target that measured each. None of them runs in CI.
+
+Synthesis
+---------
+
+``make timing`` synthesizes each unit on its own and times it with OpenSTA against 2.713 ns
+at the slow corner, before layout, with no wire load and an ideal clock. Every unit meets it,
+the CFR with the least slack (835 ps, one pulse-tap multiply in a generator).
+
+``make synth`` elaborates each build whole with slang and synthesizes every distinct module
+once at the ASAP7 slow corner (RVT cells, fakeram macros for arrays over 4,096 bits). The
+units, one chain and the top level are kept apart. Large submodules that repeat are
+synthesized once and kept as instances (parts): the pulse generators of the CFR stages, the
+filter rails and carriers of the DUC, the correlator lanes of time alignment, the Gram lanes
+of the adaptation engine and the DPD branches. Instances with the same elaborated RTLIL share
+one part, so the 24 generators of a chain need eight runs, one for each slot index. Smaller
+repeated modules such as the floating-point units stay flattened, because as parts they cost
+far more slack or area than they saved in run time (the engine's worst slack fell from
+811.5 ps to 272.6 ps in a trial with the floating-point units as parts). A module's netlist
+is cached under a key of its elaborated RTLIL and its sources, so the one-chain build reuses
+everything it shares with the four-chain build. The modules are then linked into one netlist
+per build, and OpenSTA times that netlist whole against 2.713 ns with data pins only and no
+input or output delays, so paths between units are included. The reset nets are listed apart
+with their fanout and are not timed, because their recovery and removal checks wait for the
+reset buffers of layout.
+
+The module runs shared the machine with layout runs and tests (load average 11 to 25 on 8
+cores), so the synthesis times only give the order of magnitude.
+
+Cells and area
+~~~~~~~~~~~~~~
+
+The rows of the chain units give one chain, and the totals count every instance, so the
+four-chain total holds four of each. A unit row includes its parts, and the part rows are
+shown for reference only. The synthesis time of a unit counts the unit and each of its
+distinct parts once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - build
+     - cells
+     - macros
+     - area (µm²)
+     - synthesis (s)
+   * - top level
+     - one chain
+     - 189
+     - 0
+     - 24.7
+     - 1
+   * - top level
+     - four chains
+     - 237
+     - 0
+     - 33.1
+     - 1
+   * - chain (wrapper only)
+     - both
+     - 0
+     - 0
+     - 0.0
+     - 1
+   * - DUC, per chain (shell, two carriers, four filter rails)
+     - both
+     - 171,931
+     - 0
+     - 20,806.2
+     - 207
+   * - DUC carrier, one of two, without its rails
+     - both
+     - 19,883
+     - 0
+     - 2,475.5
+     - 106
+   * - DUC filter rail, one of four
+     - both
+     - 32,902
+     - 0
+     - 3,942.5
+     - 99
+   * - CFR, per chain (shell and 24 generators)
+     - both
+     - 374,917
+     - 9
+     - 60,515.4
+     - 503
+   * - CFR generator, one of 24 (eight forms)
+     - both
+     - 11,370 to 11,587
+     - 0
+     - 1,432.2 to 1,470.6
+     - 30 to 40 each
+   * - DPD, per chain (shell and eight branches)
+     - both
+     - 420,533
+     - 0
+     - 53,405.0
+     - 152
+   * - DPD branch, one of eight
+     - both
+     - 49,008
+     - 0
+     - 6,103.6
+     - 88
+   * - OUT, per chain
+     - both
+     - 23,083
+     - 0
+     - 2,803.0
+     - 106
+   * - CFG
+     - one chain
+     - 27,460
+     - 0
+     - 4,181.6
+     - 93
+   * - CFG
+     - four chains
+     - 35,718
+     - 0
+     - 5,207.3
+     - 90
+   * - OBS
+     - one chain
+     - 30,318
+     - 0
+     - 3,989.9
+     - 150
+   * - OBS
+     - four chains
+     - 31,158
+     - 0
+     - 4,082.8
+     - 75
+   * - CAP
+     - both
+     - 23,208
+     - 8
+     - 25,411.9
+     - 30
+   * - DMA
+     - one chain
+     - 11,778
+     - 0
+     - 1,682.4
+     - 18
+   * - DMA
+     - four chains
+     - 11,706
+     - 0
+     - 1,679.6
+     - 13
+   * - COEF
+     - one chain
+     - 39,224
+     - 4
+     - 6,395.7
+     - 64
+   * - COEF
+     - four chains
+     - 42,991
+     - 4
+     - 6,826.6
+     - 68
+   * - time alignment (shell and 16 correlator lanes)
+     - both
+     - 319,223
+     - 0
+     - 39,676.3
+     - 940
+   * - correlator lane, one of 16
+     - both
+     - 10,922
+     - 0
+     - 1,329.7
+     - 47
+   * - adaptation engine (shell and 16 Gram lanes)
+     - both
+     - 572,482
+     - 6
+     - 73,668.2
+     - 522
+   * - Gram lane, one of 16
+     - both
+     - 24,190
+     - 0
+     - 2,997.6
+     - 55
+   * - **total**
+     - one chain
+     - 2,014,346
+     - 27
+     - 292,560.3
+     - 2,787
+   * - **total**
+     - four chains
+     - 4,998,579
+     - 54
+     - 706,704.3
+     - 2,708
+
+
+Release 1.0 took 22,485 s of synthesis for the one-chain build with only the DPD branches as
+parts. A one-chain run from an empty cache took 1,511 s to its netlist (with a longer list of
+parts than the one kept, measured by ``syn/synth.sh`` alone), and the timing of the linked
+netlist 123 s and 5.8 GB. The one-chain build has 6.0% more cells than in release 1.0, mostly in time
+alignment (72,600 cells of the normalized fine search and its energy sums), the engine
+(27,400) and COEF (7,700), where the RTL changed. The CFR grew by 12,300 cells (3.4%) with
+unchanged RTL, probably through the generator boundaries, although OUT, with unchanged RTL
+and no parts, also differs from release 1.0 by 500 cells (2%).
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - WNS (ps)
+     - TNS (ps)
+     - worst data-path slack (ps)
+     - worst path
+   * - one chain
+     - 0.0
+     - 0.0
+     - 680.3 (met)
+     - ``u_align/u_stream.read_ptr_q[1]`` to ``u_adapt/u_basis.u_mag.square_q_q[30]``
+   * - four chains
+     - not run
+     - not run
+     - not run
+     - the linked netlist needs about 13.7 GB in OpenSTA, more than was free beside the layout runs
+
+
+The six worst paths of the one-chain build run from the read pointer of the alignment stream
+through a few gates into the magnitude squares of the engine's basis generator (680.3 to
+796.7 ps), as in release 1.0. These are paths between units, which ``make timing`` cannot see.
+Next come paths from the normalizer's walk counter into the Gram lanes (811.5 ps). All 200
+reported endpoints are in the engine or lead into it, so every other endpoint has at least
+811.5 ps. No data path of the one-chain build fails, so no RTL was changed. The four-chain
+build of release 1.0 was timed the same way and had the same worst path.
+
+Reset nets
+~~~~~~~~~~
+
+The reset nets of the one-chain build are listed below with the reset pins they drive. The
+listing follows the nets into the parts. They are unbuffered before layout and are not timed
+here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - net
+     - drives
+     - reset pins
+   * - ``rst_n`` port
+     - the top level
+     - 25
+   * - chain leaf 0
+     - DUC of chain 0
+     - 1,631
+   * - chain leaf 1
+     - CFR of chain 0
+     - 4,277
+   * - chain leaf 2
+     - DPD of chain 0
+     - 1,155
+   * - chain leaf 3
+     - OUT of chain 0
+     - 986
+   * - unit leaf 0
+     - CFG
+     - 4,528
+   * - unit leaf 1
+     - OBS
+     - 453
+   * - unit leaf 2
+     - CAP
+     - 125
+   * - unit leaf 3
+     - DMA
+     - 217
+   * - unit leaf 4
+     - time alignment
+     - 993
+   * - unit leaf 5
+     - adaptation engine
+     - 377
+   * - unit leaf 6
+     - COEF
+     - 1,791
+   * - unit leaf 7
+     - top level
+     - 4
+
+
+The two synchronizer flops, the branch flops and chain leaves 4 and 5 drive data pins only
+(between 1 and 9 each), and no net drives both reset and data pins. The largest nets are
+unit leaf 0 (4,528 pins in the CFG) and chain leaf 1 (4,277 pins in the CFR), which layout
+must buffer.
+
+Place and route
+---------------
+
+One chain is about two million cells and the four-chain build about five million, while the
+OpenROAD flow needs about 18 GB for 60,000 cells. So we lay out unit by unit on this 24 GB
+machine. ``make pnr`` runs the stock OpenROAD flow for ASAP7 at ``$FLOW_HOME`` once per entry of
+``PNR_UNITS``, from ``syn/pnr/config.mk`` (with ``UNIT`` naming the layout) and
+``syn/pnr/constraint.sdc``. Each run keeps its own work folder under ``$(BUILD)/pnr/<unit>``. A
+unit whose ports are all packed is its own top. The others go through a wrapper in
+``syn/pnr/`` that only instantiates them and packs their array ports. A large unit is laid out
+through the modules it repeats, so one layout holds a single CFR pulse generator, for example,
+and not the eight of a stage.
+
+The constraints are the same for every layout. The clock is 2.713 ns with 50 ps of setup and
+10 ps of hold uncertainty. Every input and output gets a third of the period as its maximum
+delay and 20 ps as its minimum delay, referenced to the clock pin of one register of the unit,
+because the neighbouring units hang on the same clock tree. There are no timing exceptions.
+Both corners are timed: WC (slow cells, 0.63 V, 100 °C) and BC (fast cells, 0.77 V, 25 °C).
+Arrays over 4,096 bits become fakeram macros, which the flow places with a 2 µm halo.
+
+A layout passes when every net is routed, the detailed router reports no DRC violation and
+no setup or hold slack is negative at either corner. The flow stops with an error on an
+unrouted net. After the flow, OpenROAD runs ``syn/pnr/corner_slack.tcl`` on the routed database
+with its extracted parasitics and writes the worst slack of each path group per corner.
+``make pnr-report`` (``syn/pnr_report.py``) reads these reports into the table below and fails
+on a miss or on a report it cannot read. Every layout also times recovery and removal of the
+unit's reset pins from its reset port, under the port budget (path group ``asynchronous``), and
+the slacks include them.
+
+Layouts that pass
+~~~~~~~~~~~~~~~~~
+
+The table is the output of ``make pnr-report`` with the default ``PNR_UNITS``. Cells and area
+leave out the filler cells, and the run time is the sum of the flow's stages on a shared
+machine. The rows of ``cfr_generator``, ``dma``, ``out``, ``duc_nco``, ``dpd_hb``, ``obs`` and
+``top_logic`` come from runs on the RTL of release 1.0, whose modules have not changed since.
+The other rows ran on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+     - area (µm²)
+     - routed nets
+     - DRC
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - run time (min)
+     - result
+   * - cfr_generator
+     - 13,742
+     - 0
+     - 1,683.2
+     - 13,796
+     - 0
+     - 633.6
+     - 7.4
+     - 761.4
+     - 5.1
+     - 95
+     - pass
+   * - dma
+     - 13,603
+     - 0
+     - 1,839.8
+     - 13,320
+     - 0
+     - 627.0
+     - 18.5
+     - 751.5
+     - 8.9
+     - 98
+     - pass
+   * - out
+     - 24,579
+     - 0
+     - 2,991.3
+     - 23,837
+     - 0
+     - 811.2
+     - 4.6
+     - 1464.3
+     - 4.4
+     - 130
+     - pass
+   * - duc_nco
+     - 4,867
+     - 0
+     - 554.4
+     - 4,545
+     - 0
+     - 925.5
+     - 11.6
+     - 1372.8
+     - 5.1
+     - 33
+     - pass
+   * - dpd_hb
+     - 10,655
+     - 0
+     - 1,537.1
+     - 9,942
+     - 0
+     - 683.8
+     - 2.7
+     - 776.2
+     - 5.3
+     - 39
+     - pass
+   * - obs
+     - 33,829
+     - 0
+     - 4,399.8
+     - 32,582
+     - 0
+     - 213.3
+     - 13.4
+     - 522.1
+     - 5.3
+     - 113
+     - pass
+   * - top_logic
+     - 505
+     - 0
+     - 47.8
+     - 539
+     - 0
+     - 425.5
+     - 23.3
+     - 668.1
+     - 10.2
+     - 5
+     - pass
+   * - fp_i2f
+     - 1,323
+     - 0
+     - 169.1
+     - 1,221
+     - 0
+     - 962.6
+     - 12.0
+     - 1400.5
+     - 11.0
+     - 34
+     - pass
+   * - cap
+     - 30,879
+     - 8
+     - 26,284.4
+     - 30,664
+     - 0
+     - 100.7
+     - 57.8
+     - 510.6
+     - 6.9
+     - 101
+     - pass
+   * - duc_fir
+     - 35,170
+     - 0
+     - 4,341.6
+     - 34,158
+     - 0
+     - 139.8
+     - 46.1
+     - 1009.9
+     - 17.8
+     - 60
+     - pass
+   * - align_power
+     - 13,915
+     - 0
+     - 1,646.7
+     - 14,755
+     - 0
+     - 555.1
+     - 3.8
+     - 719.0
+     - 2.8
+     - 37
+     - pass
+   * - align_control
+     - 12,705
+     - 0
+     - 1,469.0
+     - 14,088
+     - 0
+     - 259.1
+     - 11.4
+     - 589.0
+     - 8.4
+     - 45
+     - pass
+
+
+The ``cfr_generator`` layout holds one CFR pulse generator (``mtp_cfr_generator``), the module
+with the least setup slack before layout (``make timing``). The ``dma`` layout holds the AXI
+manager (``mtp_dma``) with the parameters of the four-chain build, ``out`` the output stage of
+one chain (``mtp_out`` with ``mtp_out_power``), ``duc_nco`` the carrier NCO (``mtp_duc_nco``),
+``dpd_hb`` the DPD half-band (``mtp_dpd_hb``) and ``duc_fir`` one rail of the DUC polyphase filter
+(``mtp_duc_fir``). The ``obs`` layout holds the observation path (``mtp_obs`` with its DC, screen,
+power and ratio modules) with the parameters of the four-chain build. The ``fp_i2f`` layout
+holds the integer to floating-point converter of the engine's normalizer and NMSE units
+(``mtp_fp_i2f`` with the shared rounding stage ``mtp_fp_round``). The ``cap`` layout holds the
+capture memory with its eight macros and the arbiter (``mtp_cap``, ``mtp_cap_arb``,
+``mtp_cap_slots`` and the ``mtp_ram_sp`` wrappers), and its floorplan is described below.
+The ``align_power`` layout holds the power and score search of time alignment
+(``mtp_align_power``) at its shipped size, and ``align_control`` its job control with the fine
+score comparison (``mtp_align_ctrl`` and ``mtp_align_score``, wired as in the unit). The
+``align_control`` top has 3,012 port bits, more pin places than the die of 40% utilization
+has, so its core is made larger (22%). The run times of ``cap`` and ``duc_fir`` include their
+stages up to global routing, which ran in an earlier session on the same RTL.
+
+The ``top_logic`` layout holds the top level's own logic in a wrapper: the reset synchronizer,
+the reset tree with the four-chain parameters (8 unit leaves, 6 leaves per chain) and the
+LUT write merge, which is reset from the top level's leaf as in ``mtp_dfe``. Synthesis would
+merge the alike flops of the tree into one flop per stage, so the layout marks them ``keep``
+(``syn/pnr/keep_reset_tree.tcl``, as ``make synth`` does), and all 47 flops remain. Its
+``asynchronous`` path group times recovery and removal of every tree flop from the reset
+port and of the merge flop from its leaf. The least removal slack is that of the merge flop
+(10.2 ps at BC). The leaves leave the layout through output ports under the usual port
+budget, so the wires from a leaf to the reset pins of its unit are still in no layout.
+
+The hold slack is small everywhere, because the flow repairs hold only up to zero and the
+10 ps of hold uncertainty are already counted in it. A first ``fp_i2f`` run missed by 0.47 ps
+at WC on an input port, because the final extraction came out slightly faster than the
+estimate that the repair had worked on. So ``fp_i2f`` repairs hold up to 10 ps
+(``HOLD_SLACK_MARGIN``), and ``cap`` up to 20 ps, and the final extraction still took 13 ps of
+those 20 at the macro write pins of ``cap`` (6.9 ps left at BC).
+
+Layouts that have not passed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These layouts had two sessions of work, some of them only up to synthesis, and are listed
+with their best figures. Their
+cell counts and areas come from the flow's own synthesis (stage 1), before placement and
+buffering, and ``make pnr-synth-report`` prints them, except for ``cfr_parts``, whose figures are
+those of its routed database.
+
+.. list-table::
+   :header-rows: 1
+
+   * - layout
+     - modules
+     - cells
+     - macros
+     - area (µm²)
+     - best state
+   * - ``cfr_parts``
+     - CFR peak engine, clipper and one pulse store with its two macros (``mtp_cfr_peak``, ``mtp_cfr_clip``, ``mtp_cfr_pulse_store``, with ``mtp_mag``, ``mtp_recip`` and ``mtp_cfr_marker``)
+     - 46,136
+     - 2
+     - 9,896.6
+     - routed, 0 DRC, setup WC 182.9 ps and BC 747.1 ps, hold WC 19.5 ps and BC -2.5 ps (miss)
+   * - ``coef``
+     - coefficient manager (``mtp_coef`` whole), four-chain parameters
+     - 35,144
+     - 4
+     - 5,814.0
+     - stopped in detailed routing
+   * - ``cfg``
+     - register file and scheduler (``mtp_cfg`` with its commit, events, banks, adapt and sched modules), four-chain parameters
+     - 35,562
+     - 0
+     - 5,167.9
+     - stopped in clock tree synthesis; globally routed on the register file of release 1.0 (setup 157.7 ps, hold 10.3 ps)
+   * - ``align_parts``
+     - one correlator lane (``mtp_align_lane``) and the Farrow interpolator with 4 of its 16 lanes
+     - 36,590
+     - 0
+     - 5,007.1
+     - synthesized only
+   * - ``solve_fp``
+     - the solver's complex multiply-subtract lane (``mtp_adapt_solve_mac``) and reciprocal square root (``mtp_fp_rsqrt``)
+     - 34,772
+     - 0
+     - 4,443.7
+     - synthesized only
+   * - ``dpd_branch``
+     - one DPD actuator branch (``mtp_dpd_branch``)
+     - 50,231
+     - 0
+     - 6,346.1
+     - synthesized only, too large for this machine
+   * - ``adapt_solve``
+     - the whole Cholesky solver (``mtp_adapt_solve``)
+     - 109,383
+     - 6
+     - 15,663.2
+     - synthesized only, too large for this machine
+
+
+``cfr_parts`` routed every net with no DRC violation and met setup at both corners, but five
+write-data pins of one pulse-store macro miss hold at BC by 0.4 to 2.5 ps. The paths run from
+the input port ``store_wr`` through one input buffer to the macro (20 ps of minimum input delay
+and 50 ps of macro hold time), so the repair after global routing left them at a few
+picoseconds and the final extraction took the rest. The same hold margin as ``cap``
+(``HOLD_SLACK_MARGIN``) should cover them, but it needs a run from clock tree synthesis on,
+which did not fit in the session. Its first detailed routing was stopped by the system when
+the machine ran out of memory, and the second needed 12.2 GB.
+
+``coef`` was stopped in its first detailed routing iteration (80% done, 6,802 violations) and
+``cfg`` in clock tree synthesis, so that the CI run could have the memory it needs. Both are
+on the current RTL. ``align_parts`` and ``solve_fp`` did not get a run.
+
+Capture memory
+~~~~~~~~~~~~~~
+
+The eight ``fakeram7_256x256`` macros of ``cap`` have every pin on their west edge. Left to the
+macro placer, they formed one block, and the repair after global routing put buffers
+inside it that detailed placement could not legalize (DPL-0036). So we place them by hand
+(``syn/pnr/cap_macros.tcl``) in two columns of four, the left column mirrored, with all pins
+facing one channel of standard cells between the columns. The rows of macros are 88.56 µm
+apart, a multiple of 2.16 µm, so the macro pins stay on the M4 tracks and the macros on the
+row grid. The die is 115.8 µm by 356.4 µm with a 45 µm channel, and the 1,707 ports are
+placed on its top and bottom edges only, because M4 pins on the side edges would sit
+behind the macros. The repair after global routing runs.
+
+The clock tree drives the macro clock pins through a separate branch, in which one buffer
+drives the clock pins of four macros over a long wire (243 ps of wire delay and 575 ps of
+slew at the pin at BC). So at BC the macro clock arrives about 130 ps after the clock of the
+write-data registers, and the macro adds 50 ps of hold time. The hold repair after clock
+tree synthesis found 1,003 endpoints below its 20 ps target, nearly all macro write-data
+pins, and inserted 2,041 buffers, and the repair after global routing added 24 more. A clock
+tree with a buffer at each macro would need far fewer hold buffers, and we have not tried one.
+
+The detailed router started from 6,295 violations and needed four iterations (754, 337, 3
+and 0). It took 74 minutes on 6 threads and 16.0 GB at its peak. An earlier floorplan with a
+133 µm channel (die 204.1 µm by 356.4 µm) reached 21.3 GB in the first iteration and was
+stopped. The router's memory seems to follow the row area here, perhaps because the M1 and
+M2 power rails and their vias cover every row (4.7 million V1 shapes in that run and
+1.5 million with the 45 µm channel).
+
+Modules in no layout
+~~~~~~~~~~~~~~~~~~~~
+
+Each module of the one-chain build that no passing layout holds is listed with its reason.
+Reduced sizes were sized with the flow's synthesis alone: a ``Generators`` parameter of the CFR
+stage gives 35,581 cells at one generator, because the peak engine of every stage is about
+20,000 cells, and a ``Lanes`` parameter of the DPD branch gives 33,274 cells at one lane, because
+the two LUT banks in flops are about 16,300 cells. Neither layout fitted in the session, so
+neither parameter was added. The flow's hierarchical mode (``BLOCKS``) would harden a repeated
+module as a macro inside its parent's layout, but slang keeps every parameter of a blackboxed
+instance, which OpenSTA refuses (STA-0171), and the flow reads a block's timing only at one
+corner, so it has not been used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - reason
+   * - ``mtp_cfr_peak``, ``mtp_cfr_clip``, ``mtp_cfr_marker``, ``mtp_cfr_pulse_store``, ``mtp_mag``, ``mtp_recip``
+     - ``cfr_parts`` misses hold at BC by 2.5 ps (above)
+   * - ``mtp_coef`` with ``mtp_coef_chains``, ``_ctrl``, ``_damp``, ``_judge``, ``_lut`` and ``_store``, ``mtp_fp_f2i16``
+     - ``coef`` was stopped in detailed routing (above)
+   * - ``mtp_cfg`` with ``mtp_cfg_adapt``, ``_banks``, ``_commit``, ``_events`` and ``_sched``
+     - ``cfg`` was stopped in clock tree synthesis (above)
+   * - ``mtp_align_lane``, ``mtp_align_farrow``
+     - ``align_parts`` did not get a run
+   * - ``mtp_adapt_solve_mac``, ``mtp_fp_rsqrt``, ``mtp_fp_rsqrt_table``
+     - ``solve_fp`` did not get a run
+   * - ``mtp_align_reader``
+     - the ``align_reader`` layout (12,313 cells after synthesis) was stopped in detailed routing to free memory for the gate-level runs
+   * - ``mtp_adapt_solve_setup``, ``mtp_adapt_solve_mem``, ``mtp_adapt_norm``, ``mtp_fp_add``, ``mtp_fp_mul``, ``mtp_ram_1r1w``
+     - the ``solve_parts`` layout (15,758 cells and 3 macros after synthesis) had not finished detailed routing
+   * - ``mtp_dpd_branch``
+     - one branch is 50,231 cells, and its two lanes are fixed inside the module, so no smaller slice can be made by instantiation
+   * - ``mtp_dpd``
+     - one branch alone is 50,231 cells, and the shell's own logic is about 22,900
+   * - ``mtp_cfr_stage``, ``mtp_cfr``
+     - a stage holds eight generators and a peak engine of about 20,000 cells, and even one generator gives 35,581 cells
+   * - ``mtp_duc_carrier``, ``mtp_duc``
+     - a carrier holds two filter rails of about 34,000 cells each beside its own 14,500
+   * - ``mtp_align_corr``, ``mtp_align``
+     - one correlator lane is 10,974 cells, the final pass needs three lanes and the fine search sixteen, so no working lane count comes near 15,000, and the Farrow's 16 lanes are generate blocks, not a module
+   * - ``mtp_adapt_gram_lane``, ``mtp_adapt_gram``, ``mtp_adapt_basis``
+     - a Gram lane is 24,419 cells at the shipped 24 coefficients, and the Gram and the basis generator fit only at reduced sizes whose parameters were not added
+   * - ``mtp_adapt_nmse``
+     - 32,092 cells, with four fixed floating-point units of which the reciprocal square root alone is 11,543
+   * - ``mtp_adapt_solve``, ``mtp_adapt``
+     - the solver has one MAC lane of 24,559 cells and its own logic of about 55,000, and the engine holds it
+   * - ``mtp_chain``, ``mtp_dfe``
+     - about two million cells in the one-chain build
+
+
+Gate-level checks
+-----------------
+
+The gate-level checks take the netlist of ``make synth`` through ``GL_NETLIST``, either the linked
+netlist of a build or a list of module netlists. ``make gl-netlist`` turns the cells of each
+module into their Liberty functions with Yosys, one module at a time, and folds constants and
+duplicate gates with unknown values kept as they are. A part such as a Gram lane stays a module
+of its own and is instanced as often as in the build. ``GL_UNITS`` keeps only the named units,
+the top among them, with the parts below them. Both checks first compare the fakeram
+simulation models (``rtl/common/macros``) with the pins of their Liberty views and stop on a
+difference.
+
+``make gl-sim`` runs existing top-level cocotb cases on that logic in Verilator, with random
+initial values and each case from power-up in its own simulator. With ``GL_WITH_RTL=1`` the RTL
+of the build stands in for the units that the netlist or ``GL_UNITS`` leaves out. The parts of
+the netlist are then renamed, so that an RTL unit keeps its own submodules, and an RTL unit
+that declares ``NumChains`` gets the build's value, as the top would have passed it. A port
+whose width differs between the netlist and an RTL unit fails the check, since Verilator
+only warns about it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``GL_SIM``
+     - cases
+     - compared with the model
+   * - ``transmit``
+     - ``one_carrier_bypass``
+     - DAC port bit-exact
+   * - ``duc``
+     - ``two_carriers_over_lanes``
+     - two carriers at the DAC port and framed on 1, 2 and 4 lanes
+   * - ``cfr``
+     - ``cfr_miss_into_clipper``
+     - peak misses, clips and the DAC port with one stage and the clipper
+   * - ``dpd_capture``
+     - ``reset_reasserted_during_release``, ``capture_loopback_export``
+     - DAC port through an imported random LUT after repeated resets, and exported captures word by word
+   * - ``align``
+     - ``align_job_under_full_load``
+     - alignment registers of one job, the job's capture and the exports around it
+   * - ``adapt``
+     - ``coefficient_import_seeds_update``
+     - alignment, NMSE and the trial set of a solved job
+   * - ``dma``
+     - ``dma_export_regions``, ``dma_import_lut``, ``dma_reset_mid_transfer``
+     - the four-chain ``mtp_dma`` alone
+
+
+The ``align`` and ``adapt`` cases read the ports of the alignment unit and the capture memory of
+the RTL, so the capture unit must stay RTL in these two.
+
+``make gl-reset`` runs the same logic in Icarus, where every flop and macro word starts unknown.
+Every input is held at zero and ``rst_n`` low for 16 clocks, and the check fails if a control
+output is unknown in the last reset clock or in any of the 200 clocks after the release. For
+``mtp_dfe`` the control outputs are carrier ready, DAC valid, PA enable, IRQ, APB ready and every
+AXI valid and ready, and each unit that can be checked alone has its own list in
+``dv/gl/reset_check.py``. The check also fails if the enable or write address of a macro is
+unknown at a clock edge where it could spoil a known word, because the macro models then skip
+the write. ``GL_CELLS=models`` runs the check on the ASAP7 cell models (the ``*RVT*.v`` and
+``empty.v`` files of the platform) instead, which needs about twice the memory.
+
+``GL_UNKNOWN_PARTS`` names part types whose outputs the reset check holds at X. A gate turns an
+unknown input into an unknown output or into the value it has anyway, and a flop does the same
+while its reset is known. Every asynchronous reset comes from the reset tree, which ``rst_n``
+clears directly, and the macro enables are watched as above. So a control output that is
+known with the parts unknown has the same value in the whole netlist. An unknown one fails the
+check even though the whole netlist may have it known.
+
+Icarus needs about 6.5 KB per gate-level cell of the logic and Verilator about 9 to 11 GB per
+million cells, counting every instance of a part. The whole one-chain netlist of about
+2,000,000 cells would therefore need about 13 GB in Icarus and about 20 GB in Verilator, which
+the layout runs did not leave free. So the reset check holds the data-path parts unknown, and
+the Verilator runs each take one or two units at gate level. Together the Verilator runs put
+every module of the one-chain build at gate level once.
+
+The runs took two netlists of the one-chain build. The final one is that of the current RTL.
+An earlier one was written from the same work a few hours before, with the floating-point
+units, the magnitude and the reciprocal as parts, before the last fix of the coefficient
+manager (the hold cleared on a PA fault and the judge's run number moved on at an abort), and
+with a parameter edit of the DPD branch and the Gram lane that left their logic at the
+shipped values unchanged and was later dropped. The two netlists have the same modules for
+the top level, OBS, CAP, DMA, OUT, CFG, time alignment, the DUC and the CFR generators, and
+differ in the CFR shell, the DPD, COEF and the engine. The CFR and alignment cases were run
+again on the final netlist. A rerun of the engine's case on it had not finished when these
+results were written, and the DPD case and the top-level reset check ran on the earlier
+netlist only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - netlist
+     - gate level
+     - cells
+     - result
+     - build
+     - memory
+   * - ``make gl-reset GL_UNKNOWN_PARTS="mtp_dpd_branch mtp_adapt_gram_lane mtp_align_lane mtp_duc_fir mtp_cfr_generator mtp_fp_mul mtp_fp_add mtp_fp_rsqrt mtp_recip mtp_mag"``
+     - earlier
+     - the whole netlist, 97 part instances held unknown
+     - 2,046,352, of which about 540,000 simulated
+     - passed, no control output unknown, 27 macros never written with an unknown enable or address
+     - 252 s (Yosys) and 843 s (Icarus)
+     - 3.4 GB
+   * - ``make gl-sim GL_SIM=dpd_capture GL_UNITS="mtp_dfe mtp_chain mtp_dpd mtp_out mtp_cap" GL_WITH_RTL=1``
+     - earlier
+     - top, chain, DPD with eight branches, OUT, CAP with 8 macros
+     - 468,574
+     - 2 passed, 8,868 DAC pairs bit-exact after the resets
+     - 278 s
+     - 4.3 GB
+   * - ``make gl-sim GL_SIM=duc GL_UNITS="mtp_dfe mtp_chain mtp_duc mtp_cfg" GL_WITH_RTL=1``
+     - earlier, same modules as final
+     - top, chain, DUC, CFG
+     - 199,570
+     - passed, 13,341 pairs bit-exact and equal on 1, 2 and 4 lanes
+     - 226 s
+     - 2.4 GB
+   * - ``make gl-sim GL_SIM=cfr GL_UNITS="mtp_dfe mtp_chain mtp_cfr" GL_WITH_RTL=1``
+     - earlier
+     - top, chain, CFR with 9 macros
+     - 394,140
+     - passed, 416 peaks, 105 misses, 25 clips, 13,341 pairs bit-exact
+     - 332 s
+     - 4.6 GB
+   * - ``make gl-sim GL_SIM=cfr GL_UNITS="mtp_dfe mtp_chain mtp_cfr" GL_WITH_RTL=1``
+     - final
+     - top, chain, CFR with 9 macros
+     - 375,238
+     - passed, 416 peaks, 105 misses, 25 clips, 13,341 pairs bit-exact
+     - 1,426 s
+     - 4.6 GB
+   * - ``make gl-sim GL_SIM=align GL_UNITS="mtp_dfe mtp_chain mtp_align mtp_obs mtp_dma mtp_coef" GL_WITH_RTL=1``
+     - earlier
+     - top, chain, alignment, OBS, DMA, COEF with 4 macros
+     - 400,707
+     - passed, lag 101, phase 0, confidences 1014 and 1010 equal to the model
+     - 448 s
+     - 4.8 GB
+   * - ``make gl-sim GL_SIM=align GL_UNITS="mtp_dfe mtp_chain mtp_align mtp_obs mtp_dma mtp_coef" GL_WITH_RTL=1``
+     - final
+     - top, chain, alignment, OBS, DMA, COEF with 4 macros
+     - 400,686
+     - passed, lag 101, phase 0, confidences 1014 and 1010 equal to the model
+     - 528 s
+     - 4.8 GB
+   * - ``make gl-sim GL_SIM=adapt GL_UNITS="mtp_dfe mtp_chain mtp_adapt" GL_WITH_RTL=1``
+     - earlier
+     - top, chain, adaptation engine with 6 macros
+     - 584,105
+     - passed, a measure and then an update whose trial set is 4.4e-7 from the model step
+     - 378 s
+     - 5.4 GB
+   * - ``make gl-sim GL_SIM=transmit GL_UNITS="mtp_dfe mtp_chain mtp_out" GL_WITH_RTL=1``
+     - earlier, same modules as final
+     - top, chain, OUT
+     - 23,266
+     - passed, 13,341 pairs bit-exact
+     - 61 s
+     - 0.5 GB
+   * - ``make gl-reset GL_TOP=mtp_cap``
+     - earlier, same module as final
+     - ``mtp_cap`` alone with 8 macros
+     - 23,196
+     - passed
+     - 5 s
+     - 0.13 GB
+
+
+Each check fails, as it must, on a copy of a netlist with a deliberate test bug:
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug (on a copy)
+     - check
+     - result
+   * - every reset pin of ``mtp_cap`` (125 pins on ``rst_n``) tied high
+     - ``make gl-reset GL_TOP=mtp_cap``
+     - failed, 1,407 unknown control samples
+   * - the inverter that drives ``dac_data[18]`` in ``mtp_out`` replaced by a buffer
+     - ``make gl-sim GL_SIM=transmit`` as above
+     - failed, all 13,341 pairs mismatched
+
+
+The runs shared the machine with layout runs, so the times only give the order of magnitude.
+Each case reaches only what it drives, so a module at gate level is not exercised in full.
+The CFR case uses one of three stages, and only the adaptation case solves. The Verilator runs
+are two-state and do not model delays. A unit checked alone by ``make gl-reset`` sees zeros on
+its inputs, and the top-level reset check holds the data-path parts unknown. The ``dma`` check
+needs the four-chain netlist of ``mtp_dma``, which was not written, and did not run. Neither
+check ran on the whole netlist without parts held unknown or outside the RTL.
+
+
