@@ -864,7 +864,7 @@ netlist only.
      - 0.13 GB
 
 
-Each check fails, as it must, on a copy of a netlist with a deliberate test bug:
+Each check was also run on a copy of a netlist with a deliberate test bug:
 
 .. list-table::
    :header-rows: 1
@@ -875,10 +875,20 @@ Each check fails, as it must, on a copy of a netlist with a deliberate test bug:
    * - every reset pin of ``mtp_cap`` (125 pins on ``rst_n``) tied high
      - ``make gl-reset GL_TOP=mtp_cap``
      - failed, 1,407 unknown control samples
+   * - the same copy of ``mtp_cap`` in the whole netlist
+     - ``make gl-reset`` at the top level, parts held unknown as above
+     - passed, so this bug is not caught at the top level
    * - the inverter that drives ``dac_data[18]`` in ``mtp_out`` replaced by a buffer
      - ``make gl-sim GL_SIM=transmit`` as above
      - failed, all 13,341 pairs mismatched
 
+
+The top-level reset check misses the capture memory with its reset cut, because no control
+output of the top level depends on the capture state within 200 clocks of zero inputs. It
+only looks at the top level's own control outputs, so a unit whose reset is broken can pass
+it, and only ``mtp_cap`` was also checked alone with the current script. Checking each unit's
+own control list by its hierarchical name in the top-level run would close this, and has not
+been tried.
 
 The runs shared the machine with layout runs, so the times only give the order of magnitude.
 Each case reaches only what it drives, so a module at gate level is not exercised in full.

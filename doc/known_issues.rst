@@ -33,8 +33,10 @@ Features not built
        the current RTL. The DPD, DUC and OUT runs, the engine's run and the top-level reset
        check ran on a netlist written a few hours earlier from the same work, whose DPD, COEF
        and engine differ from the current ones (a rerun of the engine's case on the current
-       netlist had not finished at landing), and the ``dma`` check did not run. See
-       Implementation (section Gate-level checks).
+       netlist had not finished at landing), and the ``dma`` check did not run. The top-level
+       reset check passes a copy with every reset pin of the capture memory tied high, which
+       only the check of that unit alone catches, because it watches the top level's own
+       control outputs only. See Implementation (section Gate-level checks).
 
 Timing
 ------
