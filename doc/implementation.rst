@@ -777,10 +777,9 @@ manager (the hold cleared on a PA fault and the judge's run number moved on at a
 with a parameter edit of the DPD branch and the Gram lane that left their logic at the
 shipped values unchanged and was later dropped. The two netlists have the same modules for
 the top level, OBS, CAP, DMA, OUT, CFG, time alignment, the DUC and the CFR generators, and
-differ in the CFR shell, the DPD, COEF and the engine. The CFR and alignment cases were run
-again on the final netlist. A rerun of the engine's case on it had not finished when these
-results were written, and the DPD case and the top-level reset check ran on the earlier
-netlist only.
+differ in the CFR shell, the DPD, COEF and the engine. The CFR, alignment and engine cases
+were run again on the final netlist, and the DPD case and the top-level reset check ran on the
+earlier netlist only.
 
 .. list-table::
    :header-rows: 1
@@ -847,6 +846,13 @@ netlist only.
      - 584,105
      - passed, a measure and then an update whose trial set is 4.4e-7 from the model step
      - 378 s
+     - 5.4 GB
+   * - ``make gl-sim GL_SIM=adapt GL_UNITS="mtp_dfe mtp_chain mtp_adapt" GL_WITH_RTL=1``
+     - final
+     - top, chain, adaptation engine with 6 macros
+     - 572,609
+     - passed, a measure and then an update whose trial set is 4.4e-7 from the model step
+     - 539 s
      - 5.4 GB
    * - ``make gl-sim GL_SIM=transmit GL_UNITS="mtp_dfe mtp_chain mtp_out" GL_WITH_RTL=1``
      - earlier, same modules as final

@@ -29,11 +29,10 @@ Features not built
      - The whole one-chain netlist (about two million cells) needs about 13 GB in Icarus and
        20 GB in Verilator, which the layout runs did not leave free. So the Verilator runs
        take one or two units at gate level each and the reset check holds the data-path parts
-       unknown. The CFR and alignment runs (with COEF, OBS and DMA) ran on the netlist of
-       the current RTL. The DPD, DUC and OUT runs, the engine's run and the top-level reset
-       check ran on a netlist written a few hours earlier from the same work, whose DPD, COEF
-       and engine differ from the current ones (a rerun of the engine's case on the current
-       netlist had not finished at landing), and the ``dma`` check did not run. The top-level
+       unknown. The CFR, alignment (with COEF, OBS and DMA) and engine runs ran on the
+       netlist of the current RTL. The DPD, DUC and OUT runs and the top-level reset check
+       ran on a netlist written a few hours earlier from the same work, whose DPD, COEF and
+       engine differ from the current ones, and the ``dma`` check did not run. The top-level
        reset check passes a copy with every reset pin of the capture memory tied high, which
        only the check of that unit alone catches, because it watches the top level's own
        control outputs only. See Implementation (section Gate-level checks).
