@@ -5,7 +5,7 @@ import random
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
 
 from mtp_model import align
 
@@ -652,3 +652,354 @@ async def longer_captures(dut):
                       seen["phase"], seen["count"], seen["clocks"])
         errors += job_errors
     assert errors == 0
+
+
+# Corners of the fine score comparison
+
+CORNER_TERMS = (100, 300, 500, 700, 900)
+
+
+def capture_from_rails(u_i, u_q, y_i, y_q, marked):
+    """Sample words of both regions; a marked feedback sample keeps its data and sets spare bit 0."""
+    rail_i = (np.asarray(y_i, dtype=np.int64) & 0xFFFC) | np.asarray(marked, dtype=np.int64)
+    rail_q = np.asarray(y_q, dtype=np.int64) & 0xFFFC
+    ref_words = ((np.asarray(u_q, dtype=np.int64) & 0xFFFF) << 16) | (np.asarray(u_i, dtype=np.int64) & 0xFFFF)
+    return ref_words, (rail_q << 16) | rail_i
+
+
+def farrow_of(samples, phase):
+    """ua_p[n] of one rail from u[n-1] .. u[n+2]."""
+    rail = np.array([0, *samples, 0], dtype=np.int64)
+    return int(align.farrow_rail(rail, phase, 2, 1)[0])
+
+
+def zero_at_phase(phase, rng, scale=8000):
+    """Four reference samples whose interpolation is exactly 0 at this phase and at no other."""
+    x = -phase / 64
+    weights = [-x * (x - 1) * (x - 2) / 6, (x + 1) * (x - 1) * (x - 2) / 2, -(x + 1) * x * (x - 2) / 2,
+               (x + 1) * x * (x - 1) / 6]
+    for _ in range(100000):
+        a, b, c = (int(v) for v in rng.integers(-scale, scale, 3))
+        guess = int(-(weights[0] * a + weights[1] * b + weights[2] * c) / weights[3])
+        for d in range(max(guess - 3, -32768), min(guess + 4, 32768)):
+            samples = (a, b, c, d)
+            if farrow_of(samples, phase) == 0 and all(
+                    farrow_of(samples, p) for p in range(align.PHASE_MIN, align.PHASE_MAX + 1) if p != phase):
+                return samples
+    raise AssertionError(f"no reference samples found with a zero at phase {phase}")
+
+
+def zero_energy_capture(bench, zero_phase, target_phase, corner, size=SIZE):
+    """A start window whose only terms are CORNER_TERMS, with E(zero_phase) = 0 at lag 0.
+
+    The feedback of each term is the reference interpolated at target_phase, so the scores peak
+    near it, and every other feedback sample of the window is marked with its data kept. Draws
+    are repeated until the model's search reaches the named corner.
+    """
+    reference = bench.reference(0, size + 1400)
+    for _ in range(20):
+        u_i, u_q = align.quantize16(reference[600:600 + size])
+        for n in CORNER_TERMS:
+            u_i[n - 1:n + 3] = zero_at_phase(zero_phase, bench.np_rng)
+            u_q[n - 1:n + 3] = zero_at_phase(zero_phase, bench.np_rng)
+        y_i, y_q = u_i.copy(), u_q.copy()
+        for n in CORNER_TERMS:
+            y_i[n] = 3 * farrow_of(u_i[n - 1:n + 3], target_phase)
+            y_q[n] = 3 * farrow_of(u_q[n - 1:n + 3], target_phase)
+        marked = np.zeros(size, dtype=np.int64)
+        marked[align.START_FIRST:align.START_FIRST + align.WINDOW] = 1
+        marked[list(CORNER_TERMS)] = 0
+        cap = capture_from_rails(u_i, u_q, np.clip(y_i, -32768, 32767), np.clip(y_q, -32768, 32767), marked)
+        if any(note.startswith(corner) for note in corner_of(fine_trace(cap, 0))):
+            return cap
+    raise AssertionError(f"no capture found that reaches '{corner}'")
+
+
+def fine_trace(cap_words, lag):
+    """Both passes of the fine search in the model: [(phase, P(F), E)] of each, and the phase of each best."""
+    cap = align.unpack_capture(*cap_words)
+    passes = []
+    phases = [align.PHASE_MIN + 4 * k for k in range(align.LANES)]
+    for _ in range(2):
+        sums = [align.fine_sums(cap, lag, p) for p in phases]
+        best = phases[align.best_score(sums)]
+        passes.append(([(p, power, energy) for p, (power, energy) in zip(phases, sums)], best))
+        phases = [p for p in range(best - 8, best + 8) if align.PHASE_MIN <= p <= align.PHASE_MAX]
+    return passes
+
+
+def corner_of(passes):
+    """Which zero-energy corner the search reaches: the best of a pass, or only its first lane."""
+    notes = []
+    for number, (candidates, best) in enumerate(passes, 1):
+        energy = {p: e for p, _, e in candidates}
+        if energy[best] == 0:
+            notes.append(f"pass {number} best {best:+d} has E = 0")
+        elif candidates[0][2] == 0:
+            notes.append(f"pass {number} first lane {candidates[0][0]:+d} has E = 0 and is beaten by {best:+d}")
+    return notes
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def fine_search_zero_energy(dut):
+    """Fine searches whose best phase, or the first lane of a pass, has zero energy."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    reference = bench.reference(1, SIZE + 1400)
+    lag_range = 16
+    # every feedback sample that a start-window term of any lag reads is marked, with its data kept
+    marked = range(align.START_FIRST, align.START_FIRST + align.WINDOW + lag_range)
+    window_marked = align.capture_words(reference, SIZE, 0.3, gain=0.8, snr_db=30, seed=5, saturated=marked)
+    zeros = (np.zeros(SIZE, dtype=np.int64), np.zeros(SIZE, dtype=np.int64))
+    cases = [
+        ("zero reference and feedback", zeros, lag_range, ["pass 1 best -32", "pass 2 best -32"]),
+        ("start window all marked", window_marked, lag_range, ["pass 1 best -32", "pass 2 best -32"]),
+        ("zero energy at -32 only", zero_energy_capture(bench, -32, 12, "pass 1 first lane -32"), 1,
+         ["pass 1 first lane -32"]),
+        ("zero energy at the first lane of pass 2", zero_energy_capture(bench, -16, -8, "pass 2 first lane -16"), 1,
+         ["pass 2 first lane -16"]),
+    ]
+    errors = 0
+    for name, cap, case_range, wanted in cases:
+        expected = align.align(align.unpack_capture(*cap), case_range, 0)
+        assert expected.cause == align.CAUSE_NONE, f"{name}: the model does not reach the fine search"
+        notes = corner_of(fine_trace(cap, expected.lag))
+        for prefix in wanted:
+            assert any(note.startswith(prefix) for note in notes), f"{name}: stimulus misses '{prefix}': {notes}"
+        zero_best_before = int(dut.zero_best_cycles.value)
+        comparing_before = int(dut.comparing_cycles.value)
+        job_errors, seen, _ = await run_job(bench, dut._log, cap, case_range, 0)
+        zero_best = int(dut.zero_best_cycles.value) - zero_best_before
+        dut._log.info("%s: lag %d phase %+d count %d, %s; %d of %d comparison cycles with a best of zero energy",
+                      name, seen["lag"], seen["phase"], seen["count"], "; ".join(notes), zero_best,
+                      int(dut.comparing_cycles.value) - comparing_before)
+        if zero_best == 0:
+            dut._log.error("%s: the score comparison never held a best of zero energy", name)
+            errors += 1
+        errors += job_errors
+
+    # A normal capture never holds a best of zero energy, which shows that the probe tells them apart
+    zero_best_before = int(dut.zero_best_cycles.value)
+    job_errors, _, _ = await run_job(bench, dut._log, random_capture(bench, 7.7, lag_range=lag_range), lag_range, 0)
+    if int(dut.zero_best_cycles.value) != zero_best_before:
+        dut._log.error("a normal capture held a best of zero energy")
+        errors += 1
+    assert errors + job_errors == 0
+
+
+async def job_timeline(bench, cap, lag_range, threshold, slot, chain):
+    """Run one job without a stream and record, relative to its acceptance, the runs of read grants
+    and of comparison cycles; returns (grant runs, comparison runs, result)."""
+    dut = bench.dut
+    grants = []
+    comparing = []
+    taken = None
+    running = True
+
+    async def watch():
+        while running:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if taken is None:
+                continue
+            offset = bench.cycle() - taken
+            if int(dut.req_valid.value) and int(dut.req_ready.value):
+                grants.append(offset)
+            if int(dut.probe_comparing.value):
+                comparing.append(offset)
+
+    bench.load(slot, *cap)
+    dut.lag_range.value = lag_range
+    dut.conf_threshold.value = threshold
+    watcher = cocotb.start_soon(watch())
+    taken = await bench.submit(chain, slot)
+    seen = await bench.wait_result(alignment_cycles(lag_range))
+    running = False
+    await watcher
+    await bench.pulse("stream_done")
+    await bench.cycles(4)
+
+    def runs(offsets, gap):
+        spans = []
+        for offset in offsets:
+            if spans and offset - spans[-1][1] <= gap:
+                spans[-1][1] = offset
+            else:
+                spans.append([offset, offset])
+        return [tuple(span) for span in spans]
+
+    return runs(grants, 20), runs(comparing, 1), seen
+
+
+async def abort_now(bench, log, chain, slot, results_before):
+    """Abort in this clock, at a falling edge, and check the end of the job.
+
+    Returns the errors and whether the comparison was running, and running with a best of zero energy."""
+    dut = bench.dut
+    errors = 0
+    comparing = int(dut.probe_comparing.value)
+    zero_best = comparing and int(dut.probe_best_valid.value) and int(dut.probe_best_energy_zero.value)
+    given_before = int(dut.results_seen.value) - results_before
+    dut.abort.value = 1
+    abort_cycle = bench.cycle()
+    await FallingEdge(dut.clk)
+    dut.abort.value = 0
+    aborted = None
+    for _ in range(ABORT_BOUND + 50):
+        await ReadOnly()
+        if int(dut.result_valid.value):
+            aborted = decode_result(dut.result_bits.value)
+            aborted["cycle"] = bench.cycle()
+        if not int(dut.busy.value) and int(dut.job_ready.value) and not int(dut.reads_in_flight.value):
+            break
+        await FallingEdge(dut.clk)
+    idle = bench.cycle() - abort_cycle
+    await FallingEdge(dut.clk)
+    if given_before:
+        log.error("a result came before the abort in cycle %d", abort_cycle)
+        errors += 1
+    if idle > ABORT_BOUND:
+        log.error("abort in cycle %d: not idle after %d clocks", abort_cycle, idle)
+        errors += 1
+    if aborted is None or not aborted["aborted"] or aborted["cycle"] != abort_cycle + 1:
+        log.error("abort in cycle %d: result %s", abort_cycle, aborted)
+        errors += 1
+    else:
+        nonzero = {name: value for name, value in aborted.items()
+                   if name not in ("chain", "slot", "aborted", "cycle") and value}
+        if nonzero or (aborted["chain"], aborted["slot"]) != (chain, slot):
+            log.error("aborted result: chain %d slot %d, nonzero fields %s", aborted["chain"], aborted["slot"],
+                      nonzero)
+            errors += 1
+    await bench.cycles(8)
+    if int(dut.results_seen.value) - results_before != 1:
+        log.error("abort in cycle %d: %d results for the job", abort_cycle,
+                  int(dut.results_seen.value) - results_before)
+        errors += 1
+    return errors, comparing, zero_best
+
+
+async def abort_sweep(bench, log, cap, lag_range, threshold, offsets, follow):
+    """Abort one job at each offset from its acceptance, then run the follow-up job against the model.
+
+    Returns the errors, whether each abort found the comparison running, and the offsets where
+    it held a best of zero energy."""
+    dut = bench.dut
+    errors = 0
+    comparing = {}
+    zero_best = set()
+    slot = 0
+    bench.load(slot, *cap)
+    for offset in offsets:
+        chain = bench.rng.randrange(4)
+        dut.lag_range.value = lag_range
+        dut.conf_threshold.value = threshold
+        results_before = int(dut.results_seen.value)
+        taken = await bench.submit(chain, slot)
+        await Timer((offset - 4) * PERIOD_PS, unit="ps")
+        await FallingEdge(dut.clk)
+        while bench.cycle() < taken + offset:
+            await FallingEdge(dut.clk)
+        if bench.cycle() != taken + offset:
+            log.error("abort offset %d missed", offset)
+            errors += 1
+        abort_errors, comparing[offset], zero = await abort_now(bench, log, chain, slot, results_before)
+        if zero:
+            zero_best.add(offset)
+        follow_cap, follow_range, follow_threshold, stream = follow(offset)
+        results_before = int(dut.results_seen.value)
+        job_errors, _, _ = await run_job(bench, log, follow_cap, follow_range, follow_threshold, slot=1 + offset % 3,
+                                         stream=stream)
+        if int(dut.results_seen.value) - results_before != 1:
+            log.error("follow-up job after the abort at %d: %d results", offset,
+                      int(dut.results_seen.value) - results_before)
+            job_errors += 1
+        if abort_errors or job_errors:
+            log.error("abort at offset %d (comparison running %d): %d abort and %d follow-up errors", offset,
+                      comparing[offset], abort_errors, job_errors)
+        errors += abort_errors + job_errors
+    return errors, comparing, zero_best
+
+
+def check_sweep_covers(log, reached, label):
+    """The offsets whose abort reached the corner must be every clock from the first such offset
+    to the last, with an offset before and after them that did not reach it, so the sweep holds
+    every clock of the whole span."""
+    offsets = sorted(reached)
+    inside = [offset for offset in offsets if reached[offset]]
+    if not inside:
+        log.error("%s: no abort reached it", label)
+        return 1
+    first, last = inside[0], inside[-1]
+    whole = (not reached[offsets[0]] and not reached[offsets[-1]]
+             and all(offset in reached for offset in range(first, last + 1)))
+    log.info("%s: %d aborts, %d reached it, offsets %d to %d, %s", label, len(offsets), len(inside), first, last,
+             "every clock of the span" if whole else "not every clock")
+    return 0 if whole else 1
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def abort_in_score_comparison(dut):
+    """An abort in every clock of the score comparison after the second fine pass, and in every
+    third clock of the one after the first, each followed by a job checked against the model."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    lag_range, threshold = 16, 100
+    reference = bench.reference(2, SIZE + 1400)
+    strong = align.capture_words(reference, SIZE, 9.6, gain=1.2, snr_db=30, seed=21)
+    weak = align.capture_words(bench.reference(3, SIZE + 1400), SIZE, 5.3, gain=0.3, snr_db=30, seed=22)
+    strong_result = align.align(align.unpack_capture(*strong), lag_range, threshold)
+    weak_result = align.align(align.unpack_capture(*weak), lag_range, threshold)
+    assert strong_result.cause == weak_result.cause == align.CAUSE_NONE, "stimulus rejected by the model"
+    assert abs(strong_result.phase - weak_result.phase) > 16, "stimulus phases too close"
+
+    # The reads of the start and end windows, both fine passes and the final pass come in five
+    # runs, and each score comparison lies between the last read of its pass and the next run.
+    grants, comparisons, seen = await job_timeline(bench, strong, lag_range, threshold, 0, 1)
+    errors = compare_result(seen, strong_result, dut._log, 1, 0)
+    dut._log.info("read runs %s, comparison runs %s", grants, comparisons)
+    assert len(grants) == 5, f"expected five runs of reads, got {grants}"
+    first_stage = range(grants[2][1], grants[3][0] + 1, 3)
+    second_stage = range(grants[3][1], grants[4][0] + 1)
+
+    # Every score of the weak capture is far below those of the strong one, so a best kept from
+    # the aborted job would win the follow-up search
+    def follow(offset):
+        return weak, lag_range, threshold, offset == second_stage[-1]
+
+    sweep_errors, comparing, _ = await abort_sweep(bench, dut._log, strong, lag_range, threshold, second_stage,
+                                                   follow)
+    errors += sweep_errors + check_sweep_covers(dut._log, comparing, "comparison after the second pass")
+
+    sweep_errors, comparing, _ = await abort_sweep(bench, dut._log, strong, lag_range, threshold, first_stage,
+                                                   follow)
+    dut._log.info("comparison after the first pass: %d aborts, %d found it running", len(comparing),
+                  sum(comparing.values()))
+    if not any(comparing.values()):
+        dut._log.error("no abort found the comparison after the first pass running")
+        errors += 1
+    assert errors + sweep_errors == 0
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def abort_with_zero_energy_best(dut):
+    """An abort in every clock of the start of the second score comparison while its best so far
+    has zero energy, each followed by a job checked against the model."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    cap = zero_energy_capture(bench, -16, -8, "pass 2 first lane -16")
+    expected = align.align(align.unpack_capture(*cap), 1, 0)
+    assert any(note.startswith("pass 2 first lane -16") for note in corner_of(fine_trace(cap, expected.lag)))
+    grants, comparisons, seen = await job_timeline(bench, cap, 1, 0, 0, 2)
+    errors = compare_result(seen, expected, dut._log, 2, 0)
+    dut._log.info("read runs %s, comparison runs %s", grants, comparisons)
+    assert len(grants) == 5, f"expected five runs of reads, got {grants}"
+    follow_cap = random_capture(bench, 14.2, lag_range=16)
+    offsets = range(grants[3][1], grants[3][1] + 100)
+    sweep_errors, comparing, zero_best = await abort_sweep(bench, dut._log, cap, 1, 0, offsets,
+                                                           lambda offset: (follow_cap, 16, 0, offset == offsets[-1]))
+    dut._log.info("%d aborts, %d during a comparison, %d of them with a best of zero energy (offsets %s)",
+                  len(comparing), sum(comparing.values()), len(zero_best), sorted(zero_best))
+    errors += check_sweep_covers(dut._log, {offset: offset in zero_best for offset in offsets},
+                                 "comparison with a best of zero energy")
+    assert errors + sweep_errors == 0

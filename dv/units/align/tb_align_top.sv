@@ -124,6 +124,26 @@ module tb_align_top
   assign region_addr = {1'b0, req.addr[CapAddrW-2:0]};
   assign in_slot = !req.write && region_addr >= slot_base && region_addr < slot_base + slot_words;
 
+  // Probes of the fine score comparison, read only to show that a test reached its corner
+  logic probe_comparing;
+  logic probe_best_valid;
+  logic probe_best_energy_zero;
+  assign probe_comparing = |u_align.u_score.comparing_q;
+  assign probe_best_valid = |u_align.u_score.best_valid_q;
+  assign probe_best_energy_zero = u_align.u_score.best_energy_q == '0;
+
+  logic [31:0] comparing_cycles;
+  logic [31:0] zero_best_cycles;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comparing_cycles <= '0;
+      zero_best_cycles <= '0;
+    end else if (probe_comparing) begin
+      comparing_cycles <= comparing_cycles + 1;
+      if (probe_best_valid && probe_best_energy_zero) zero_best_cycles <= zero_best_cycles + 1;
+    end
+  end
+
   // Checks and counters
   logic held_valid;
   mtp_cap_req_t held_req;

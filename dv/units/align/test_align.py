@@ -19,6 +19,13 @@ CASES = [
     "longer_captures",
 ]
 
+# Corners of the fine score comparison, run on their own because the abort sweeps are long
+CORNER_CASES = [
+    "fine_search_zero_energy",
+    "abort_in_score_comparison",
+    "abort_with_zero_energy_best",
+]
+
 # Known issues, each with its reason; these run on their own and are expected to fail
 KNOWN = {}
 
@@ -36,6 +43,10 @@ def sources():
 
 def test_align():
     simrun.run("tb_align_top", "tb_align", sources(), "align", testcase=[c for c in CASES if c not in KNOWN])
+
+
+def test_align_corners():
+    simrun.run("tb_align_top", "tb_align", sources(), "align", testcase=[c for c in CORNER_CASES if c not in KNOWN])
 
 
 if KNOWN:
