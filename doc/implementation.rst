@@ -232,10 +232,10 @@ Timing
      - 680.3 (met)
      - ``u_align/u_stream.read_ptr_q[1]`` to ``u_adapt/u_basis.u_mag.square_q_q[30]``
    * - four chains
-     - not run
-     - not run
-     - not run
-     - the linked netlist needs about 13.7 GB in OpenSTA, more than was free beside the layout runs
+     - 0.0
+     - 0.0
+     - 680.3 (met)
+     - ``u_align/u_stream.read_ptr_q[1]`` to ``u_adapt/u_basis.u_mag.square_q_q[30]``
 
 
 The six worst paths of the one-chain build run from the read pointer of the alignment stream
@@ -243,8 +243,11 @@ through a few gates into the magnitude squares of the engine's basis generator (
 796.7 ps), as in release 1.0. These are paths between units, which ``make timing`` cannot see.
 Next come paths from the normalizer's walk counter into the Gram lanes (811.5 ps). All 200
 reported endpoints are in the engine or lead into it, so every other endpoint has at least
-811.5 ps. No data path of the one-chain build fails, so no RTL was changed. The four-chain
-build of release 1.0 was timed the same way and had the same worst path.
+811.5 ps. No data path of either build fails, so no RTL was changed. The four-chain build has
+the same 200 worst endpoints, because the chain units meet with more slack than the shared
+units that both builds contain. Its linked netlist of about five million cells was timed
+apart from its synthesis (``make synth TIMING_ONLY=1``, on the netlists already written), in
+413 s, and OpenSTA then held most of the machine's free memory.
 
 Reset nets
 ~~~~~~~~~~

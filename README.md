@@ -159,7 +159,7 @@ specification's limit or says that none is set.
 | CI time, 2 cores | none set; CI stops a run at two hours | 4,153 s, 378 passed and 0 failed, on this tree | `taskset -c 0,1 bash .ci/run` | a clean clone with an empty HOME, layout runs on the other six cores |
 | setup slack before layout at 2.713 ns, worst unit | not negative | 835 ps (CFR) | `make timing` | `doc/implementation.rst`, Synthesis |
 | synthesis, one chain and four chains | none set | 2,014,346 and 4,998,579 cells, 27 and 54 macros | `make synth` | `doc/implementation.rst`, Synthesis |
-| setup slack of the linked one-chain build at 2.713 ns, paths between units included | not negative | 680.3 ps (alignment into the engine); the four-chain build was not timed (13.7 GB) | `make synth` | `doc/implementation.rst`, Synthesis |
+| setup slack of the linked one-chain and four-chain builds at 2.713 ns, paths between units included | not negative | 680.3 ps in both (alignment into the engine) | `make synth` | `doc/implementation.rst`, Synthesis |
 | unit layouts: routed, no DRC, no negative slack at either corner | every unit | 12 layouts pass, `cap` with its eight macros among them; `cfr_parts` misses hold at BC by 2.5 ps, `coef` and `cfg` stopped before the end, and the modules in no passing layout are listed | `make pnr`, `make pnr-report` | `doc/implementation.rst`, Place and route |
 
 The step counts below were measured in the unit tests, in the configuration named. The
@@ -188,7 +188,8 @@ points, and `doc/verification.rst` describes the model, the harness and each gro
 `make formal` proves these properties with SymbiYosys over the RTL as it is, with the other
 side of every interface free within the rules of the specification. Each proof also runs on a
 copy with one deliberate test bug, and the target fails unless that run finds a
-counterexample. The same properties run as assertions in `make test`. The verification notes
+counterexample. The same properties, except `import_not_pending`, `write_in_capture` and
+`write_not_owned`, run as assertions in `make test`. The verification notes
 (`doc/verification.rst`, section Formal proofs) give the sizes, the run times and what each
 proof leaves out.
 
