@@ -365,7 +365,8 @@ functional fault of the tree was found. These are the faults that were shown.
        ports, which only Interface stated, and no test offers them a transfer in the first
        cycle out of reset.
      - low
-     - Time alignment (section Reset) and CFR (section Pulse store) state it.
+     - Time alignment (section Reset) and Crest-factor reduction (section Pulse store) state
+       it.
      - unit tests ``test_cfr_reset`` and ``test_align_reset`` (refused in the first cycle
        out of reset, taken in the second, output against the model)
    * - RT-7
@@ -416,4 +417,4 @@ floating-point vectors and 2,000,000 Gram clocks against release 1.0) with no di
        and a corrupt capture can join the baseline.
      - low
      - None in the RTL. The Judging section states the legal values and what others do.
-     - listed in the known issues
+     - none, because no test writes an illegal value (listed in the known issues)

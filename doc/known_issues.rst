@@ -4,8 +4,12 @@ Known issues
 This list holds every feature that is not built yet, every target that is not met or not
 measured yet, and every test that fails. Each line gives the reason.
 
-Features not built
-------------------
+Sign-off not complete
+---------------------
+
+Every unit runs at the top level. The release sign-off of the requirements is not complete,
+because ``make pnr`` does not pass on every unit and the gate-level checks did not run on the
+whole netlist.
 
 .. list-table::
    :header-rows: 1
@@ -15,16 +19,17 @@ Features not built
      - state
    * - Unit layouts (``make pnr``)
      - Twelve layouts pass, the capture memory with its eight hand-placed macros among them.
-       After their second attempt, over two sessions, these have not passed: the CFR peak
-       engine with clipper and pulse store (``cfr_parts``) is routed with no DRC violation but
-       misses hold at BC by 2.5 ps on five pulse-store macro write pins fed straight from its
-       input port, the coefficient manager was stopped in detailed routing and the register
-       file in clock tree synthesis to free memory for the CI run, and an alignment lane with
-       the Farrow filter and the solver's floating-point lane did not get a run. One DPD
-       branch, the whole solver, a CFR stage, a DUC carrier, the correlator, the Gram and the
-       engine's NMSE unit are too large for one layout here, and no reduced-size parameter was
-       added for them. Implementation (section Place and route) lists every module that no
-       passing layout contains, with the reason.
+       After two rounds of work, these have not passed: the CFR peak engine with clipper and
+       pulse store (``cfr_parts``) is routed with no DRC violation but misses hold at BC by
+       2.5 ps on five pulse-store macro write pins fed straight from its input port, the
+       coefficient manager was stopped in detailed routing and the register file in clock
+       tree synthesis to free memory for the CI run, the layouts of the alignment reader and
+       of the solver's setup, memory and normalizer did not finish detailed routing, and an
+       alignment lane with the Farrow filter and the solver's floating-point lane did not get
+       a run. One DPD branch, the whole solver, a CFR stage, a DUC carrier, the correlator,
+       the Gram and the engine's NMSE unit are too large for one layout here, and no
+       reduced-size parameter was added for them. Implementation (section Place and route)
+       lists every module that no passing layout contains, with the reason.
    * - Gate-level checks on the one-chain netlist (``make gl-reset``, ``make gl-sim``)
      - The whole one-chain netlist (about two million cells) needs about 13 GB in Icarus and
        20 GB in Verilator, which the layout runs did not leave free. So the Verilator runs
@@ -68,13 +73,13 @@ the reset path is untimed.
 Continuous integration time
 ---------------------------
 
-``.ci/run`` holds coverage and the proofs and aims at half an hour. On a clean clone with an
-empty HOME and 8 cores it took 1,289 seconds and ended with 374 passed and 0 failed, while two
-of the cores ran another CI run, so the aim is met. On 2 cores (``taskset -c 0,1``) only a copy
-of the work tree taken before the last judge fixes has run, in 4,555 seconds after the setup,
-and it ended with 372 passed and 2 failed, both from judge changes that were half done in that
-copy. The final tree has not been timed on 2 cores, so the figure that matters for a 2-core
-CI machine is still to be measured.
+``.ci/run`` holds coverage and the proofs and aims at half an hour. On a clean clone of this
+tree with an empty HOME and 2 cores (``taskset -c 0,1``), while layout runs held the other six
+cores, it took 4,153 seconds and ended with 378 passed and 0 failed, which is more than the
+aim. On 8 cores an earlier tree, before the last fix of the coefficient manager (review
+findings RV-1 and RV-2), the target tests held to the requirements' figures and the last four
+judge cases, took 1,289 seconds and ended with 374 passed and 0 failed, while two of the cores
+ran another CI run. This tree has not been timed on 8 cores.
 
 In an earlier run on a machine shared with two layout runs and the four-chain timing, mutant
 M02 ran into the mutant runner's 20-minute wall-clock limit, and the model's speed test failed
@@ -115,7 +120,9 @@ These were found while building and testing the units. None of them makes a test
        (``make judge-scatter``), and it needs a change of the NMSE task.
    * - holds instead of freezes
      - Only a decided rollback counts as a reject, so a chain whose updates are all worse but
-       undecidable holds rather than freezes with its interrupt (review finding J-8).
+       undecidable holds rather than freezes with its interrupt (review finding J-8). The
+       scheduler skips a holding chain until software requests a job or commits a transmit
+       change of the chain.
    * - low readings in a trial
      - The scatter term is taken at each capture's own x, so a low outlier shrinks its own
        variance (review finding J-3). The reviewer's Monte Carlo of the rule gave an accept of a
@@ -135,6 +142,8 @@ These were found while building and testing the units. None of them makes a test
      - ``ADAPT_JUDGE_SCATTER`` takes any word. With an infinity or a NaN no trial is ever
        decided and a corrupt capture can join the baseline, so adaptation stops, although no
        worse bank goes on air (review finding RV-3). The specification states the legal values.
+       No test writes an illegal value. Software recovers without a reset by writing a legal
+       value and committing a transmit change of the chain, which clears the baseline.
    * - judge sweep and its CI subset
      - The scatter was measured on one carrier layout, one PA model and two waveform seeds, so
        c may need a check on other layouts. 32 seeds per cell cannot show a failure rarer than
@@ -151,10 +160,17 @@ These were found while building and testing the units. None of them makes a test
        of reach unless the readings are grossly wrong. The review case ``noisy_unchanged_bank_held`` ends with an undecided rollback, and
        the hold itself is shown by ``unchanged_bank_until_hold_seed_92``.
    * - fine score comparison
-     - The alignment unit tests compare the chosen phase with the model, but no test is known to
-       reach a best phase of zero energy or an abort during a score comparison. The comparison
-       module was checked against a wide reference on 20,000 random searches outside the
-       project's tests.
+     - The alignment unit's ``test_align_corners`` reaches a best phase of zero energy in both
+       fine passes, with a zero capture and with a start window of marked samples, and a first
+       lane of zero energy that a later phase beats, in either pass. It aborts a job in every
+       clock of the score comparison after the second fine pass and in every third clock of the
+       one after the first, and checks each following job against the model. The
+       specification does not give the length of the comparison, so the sweep covers the gap
+       between the reads of one pass and the next, and a probe of the score module shows that
+       the gap holds the whole comparison. Only captures of 2,048 samples with lag ranges of 1
+       and 16 ran, and no copy with a faulty comparison was run to show that these cases catch
+       one. The comparison module was checked against a wide reference on 20,000 random
+       searches outside the project's tests.
    * - capture writer budgets
      - A writer that has not pushed for four cycles is outside its budget, so the tail of a
        capture always leaves its FIFO. A writer that pushes below full rate is outside its
@@ -190,7 +206,8 @@ These were found while building and testing the units. None of them makes a test
    * - CFR targets
      - The PAR and EVM targets are met with thin margins (0.13 dB and 0.55%), and with the
        settings of the test the clipper does most of the reduction. Out-of-band emission after
-       the CFR is not measured, because the requirements set no limit for it.
+       the CFR is not measured, because the requirements set no limit for it. Both targets
+       are measured on one carrier layout (100 MHz and 40 MHz) and one stimulus seed.
    * - CFR stage register widths
      - A few stages are slightly wider than one 16x16 multiply or one 32-bit add: the scale
        multiply is 16x17, the generator's add and rounding are 33 bits, and the 8-to-1 tap
@@ -240,15 +257,20 @@ These were found while building and testing the units. None of them makes a test
        rejects rely on the first constant-envelope trial being accepted, and it was shown to
        fail only by reasoning over its checks, not by a run on a broken copy. The
        commit-marker case relies on the reference tap latency of 648 clocks.
+       ``predistortion_target`` counts a cycle as a job that ends with an update, so its three
+       cycles take four jobs. After the third job, with two updates, the ACLR was 48.67 dBc,
+       which the test logs but does not hold to the target.
    * - review cases at top level
      - The cases of ``dv/tests/test_top_planned.py`` were shown to fail on a design without
        their behaviour only by reasoning over their checks, not by runs on broken copies. The
-       delay step is placed from the window offset of the job before it and lands on sample
-       1,200 exactly. The capture length case needs its job in slot 1, so a software capture
-       holds slot 0, and at the identity LUT five jobs in a row did not confirm each other's
-       NMSE within 1 dB (1.1e-3 to 2.0e-3), so it takes up to eight jobs to reach a solve.
-       The noisy cases set the bank from the models, which read about 15% to 20% below the
-       NMSE the design measures for the same bank at fine phase 2.
+       delay step is placed from the window offset of the job before it and must land within
+       two samples of sample 1,200. The capture length case needs its job in slot 1, so a
+       software capture holds slot 0, and at the identity LUT five jobs in a row did not
+       confirm each other's NMSE within 1 dB (1.1e-3 to 2.0e-3), so it takes up to eight jobs
+       to reach a solve.
+       The noisy cases place their banks by the NMSE of model captures through the alignment
+       and NMSE models, so the placement holds only as far as each job's NMSE agrees with the
+       model, which the cases check within the engine's bound.
    * - four-chain and 24-coefficient model tests
      - The capture comparison finds each capture's window by search, because the allocation
        cycle is internal, so a capture shifted equally in both regions would pass. The

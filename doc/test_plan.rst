@@ -262,7 +262,11 @@ Figures
 
 ``make coverage`` prints the line and branch figures of each unit and the total, then the count
 of every cover point. The figures below come from the instrumented test run of ``.ci/run`` on a
-clean clone (135 coverage files merged). Every one of the 73 cover points was hit.
+clean clone of an earlier tree, before the last fix of the coefficient manager (review findings
+RV-1 and RV-2) and the last four judge cases (135 coverage files merged). Every one of the 73
+cover points was hit. On this tree the CI run on 2 cores gave the same line total,
+2,247 of 2,273 branches (98.9%) and every cover point, and its per-unit figures are not
+recorded here.
 
 .. list-table::
    :header-rows: 1

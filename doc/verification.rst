@@ -486,7 +486,7 @@ test                                      check
 ``full_load_window_256``, ``4096``        captures run while the previous capture is exported, every
                                           export equal to the model, and the export words per
                                           regulator window equal to the budget within 2% of the
-                                          window
+                                          budget
 ``writer_budget_zero``                    both writer budgets at 0, a capture alone and one beside
                                           an export, both ending and exported equal to the model.
                                           On the arbiter without the tail rule the first capture
@@ -529,13 +529,14 @@ monitor stamps every W handshake, and a memory word counts as moved in the clock
 second beat. The export specification bounds the words granted but not yet sent at four, so
 in any window the moved words differ from the grants by at most four. When the export uses
 up its budget well before a window ends, its buffer is empty at the window edges and the two
-counts agree exactly. Note that a design whose grants are off by two while its buffer holds
-four words at an edge would show six, which fails the 2% check of a 256-clock window although
-the grants meet it. The window starts follow the arbiter rules, from the first
+counts agree exactly. Note that the check allows one word at a budget of 64 and two at 128,
+so a window edge that found words in the buffer could fail it although the grants meet the
+budget. The window starts follow the arbiter rules, from the first
 clock out of reset with the 4,096-clock reset window until the commit marker that sets the
 test's window. A window is judged only when an export was running across the whole of it,
 because only then does the export request continuously. Each window must then show the
-export budget within 2% of the window length, and the test logs the largest deviation.
+export budget within 2% of the budget, and the test logs the largest deviation. The arbiter
+testbench holds its windows to 2% of the window length instead.
 
 Readings of the capture specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -555,7 +556,7 @@ The export share below was measured by the two full-load tests, which ``make tes
 the shipped build with assertions on.
 
 ==========  ======  ===============  ===============  ==========================
-window      budget  windows judged   largest error    share of the window
+window      budget  windows judged   largest error    share of the budget
 ==========  ======  ===============  ===============  ==========================
 256         64      20               0 words          0.00%
 4,096       128     5                0 words          0.00%
@@ -1399,7 +1400,7 @@ the reject count with the model. The outcome must follow the rule of its bank.
 trial bank                                  rule
 ==========================================  ===========================================================
 unchanged, 0.5 dB worse, 3 dB better        never rejected, and the chain never freezes
-2 dB or 4 dB worse                          rejected or rolled back undecided, never accepted, and
+1.5, 2 or 4 dB worse                        rejected or rolled back undecided, never accepted, and
                                             never the last good bank
 ==========================================  ===========================================================
 
@@ -1424,6 +1425,15 @@ case                                       samples  trial     jobs  outcome     
 ``noisy_unchanged_bank_held``              8,192    0 dB      10    undecided at capture 8
 ``noisy_worse_bank_rolled_back``           8,192    +2 dB     10    undecided at capture 8
 =========================================  =======  ========  ====  ==========================  ========
+
+The table does not hold the four cases added last: ``just_worse_bank_seed_93`` and
+``just_worse_bank_long_captures_seed_94`` (1.5 dB worse, 2,048 and 8,192 samples),
+``worse_bank_dropped_samples_seed_95`` (2 dB worse, 8,192 samples, every trial capture with at
+least 40 dropped samples that passed screening) and ``hold_released_by_job_and_commit_seed_96``
+(a holding chain skipped by its timer, then released by a software job and by a carrier-gain
+commit, and kept by a commit of its interval alone). They passed in the CI run of this tree, and
+their outcomes were not recorded here. The two review cases do not log the baseline's mean, so
+their last column is empty.
 
 ``unchanged_bank_until_hold_seed_92`` goes on after the first trial. Each undecided trial
 lets the next job add one capture to the baseline, so the baseline grew from two captures to
@@ -1450,6 +1460,8 @@ from free inputs that obey only the interface rules of the specification. Yosys 
 immediate assertions, so the properties are written that way in clocked blocks of the wrapper.
 The properties, apart from the lemmas that only help the induction, also run in Verilator
 during ``make test`` as concurrent assertions at the end of the RTL module they speak of.
+Three have no concurrent form (``import_not_pending``, ``write_in_capture`` and
+``write_not_owned``), for the reasons given with their proofs below.
 
 The script runs each task in ``$(BUILD)/formal/<proof>/proof``, ``JOBS`` at a time, with a
 wall-clock limit of 900 s per run. Then it copies ``rtl/`` and ``dv/formal`` to
