@@ -254,23 +254,40 @@ These were found while building and testing the units. None of them makes a test
        clocks of sample 1,200. The pivot case at top level (``constant_envelope_pivot_freezes``)
        runs with a confidence threshold of 768, because its constant-envelope reference peaks
        less sharply than an NR carrier (about 1,050 to 1,150 in the model). Its three PIVOT
-       rejects rely on the first constant-envelope trial being accepted, and it was shown to
-       fail only by reasoning over its checks, not by a run on a broken copy. The
+       rejects rely on the first constant-envelope trial being accepted. On a copy of the RTL
+       whose solver factorizes the regularized Gram for the pivot test too, applied as a
+       deliberate test bug, the case fails at its first constant-envelope job, which ends with
+       an update where the model gives a PIVOT reject. It passes on an unchanged copy. The
        commit-marker case relies on the reference tap latency of 648 clocks.
        ``predistortion_target`` counts a cycle as a job that ends with an update, so its three
-       cycles take four jobs. After the third job, with two updates, the ACLR was 48.67 dBc,
-       which the test logs but does not hold to the target.
+       cycles take four jobs. It also holds the ACLR after the third job, with two updates,
+       to the target (48.67 dBc).
    * - review cases at top level
-     - The cases of ``dv/tests/test_top_planned.py`` were shown to fail on a design without
-       their behaviour only by reasoning over their checks, not by runs on broken copies. The
-       delay step is placed from the window offset of the job before it and must land within
-       two samples of sample 1,200. The capture length case needs its job in slot 1, so a
-       software capture holds slot 0, and at the identity LUT five jobs in a row did not
+     - Five cases of ``dv/tests/test_top_planned.py`` (``delay_step_without_baseline``,
+       ``noisy_unchanged_bank_held``, ``noisy_worse_bank_rolled_back``,
+       ``commit_marker_across_capture_with_trial`` and ``capture_length_change_during_solve``)
+       were each run on copies of the RTL with a deliberate test bug that removes the
+       behaviour of their review finding, and each fails there while it passes on an
+       unchanged copy. The delay step case fails when alignment no longer rejects a delay
+       step. It does not check the second capture that must confirm the NMSE within 1 dB, and
+       a copy that forms the baseline from any two measurements passes it. The unchanged bank
+       case fails when the judge decides without its variance test and when an undecided
+       rollback counts as a reject, but in both runs only its comparison with the replayed
+       judge saw the fault, and its readings never reached the coin-toss rollback of finding
+       R2-2. The worse bank case fails without the noise correction, through its comparison
+       of the NMSE with the model, because its outcome checks accept an undecided rollback,
+       so a judge that never decides would pass them. The commit-marker case fails both
+       without the rollback at the commit and without the discard. The capture length case
+       fails on the capture memory's assertion ``a_owned_exist`` when a new length takes
+       effect while a slot is owned, and on its own SLOT_FREE check when that assertion and
+       ``a_len_change_free`` are removed too. Each case ran once, with its one seed.
+       The delay step is placed from the window offset of the job before it and must land
+       within two samples of sample 1,200. The capture length case needs its job in slot 1,
+       so a software capture holds slot 0, and at the identity LUT five jobs in a row did not
        confirm each other's NMSE within 1 dB (1.1e-3 to 2.0e-3), so it takes up to eight jobs
-       to reach a solve.
-       The noisy cases place their banks by the NMSE of model captures through the alignment
-       and NMSE models, so the placement holds only as far as each job's NMSE agrees with the
-       model, which the cases check within the engine's bound.
+       to reach a solve. The noisy cases place their banks by the NMSE of model captures
+       through the alignment and NMSE models, so the placement holds only as far as each
+       job's NMSE agrees with the model, which the cases check within the engine's bound.
    * - four-chain and 24-coefficient model tests
      - The capture comparison finds each capture's window by search, because the allocation
        cycle is internal, so a capture shifted equally in both regions would pass. The

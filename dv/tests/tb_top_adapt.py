@@ -133,6 +133,11 @@ async def predistortion_target(dut):
                    f"{float(baseline):.6e}")
     final = figures[-1][1]
     expect(final >= TARGET_ACLR_DB, f"ACLR {final:.2f} dBc after {TARGET_CYCLES} cycles, target {TARGET_ACLR_DB}")
+
+    # The stricter reading, in which the measuring job counts as one of the three
+    strict = figures[-2][1]
+    expect(strict >= TARGET_ACLR_DB,
+           f"ACLR {strict:.2f} dBc after {TARGET_CYCLES} jobs with the measuring one, target {TARGET_ACLR_DB}")
     await bench.finish()
 
 
