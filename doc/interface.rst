@@ -124,7 +124,8 @@ that is waiting when the reset ends completes in the second cycle out of reset.
 
 After reset every chain and carrier is disabled, the predistorter is in bypass and the
 register values are those of :doc:`registers`. The LUT and pulse bank contents are unknown
-and every bank is marked invalid until it is imported.
+and every bank is marked invalid until it is imported. A chain can start to adapt only on an
+imported LUT bank, because the coefficient manager keeps driving the bank it starts with.
 
 Inside the block the reset is kept out of the port logic. Where a unit's port must be
 closed in reset and open from the first cycle out of reset (the carrier ports and the LUT
@@ -292,9 +293,17 @@ case.
      - one word per clock. A writer near full is served first, then the window budgets and
        the weighted round robin decide, as :doc:`spec/capture` gives cycle by cycle.
    * - a software ``CAP_START`` and a scheduled capture
-     - the scheduler never starts in the access cycle of a ``CAP_START`` write or in the
-       clock of a software start, and a start while the observation path is busy is
-       ignored there. Software sees the scheduled captures in ``CAP_STATUS`` like its own.
+     - the scheduler starts nothing while a ``CAP_START`` write is on the bus or its start
+       pulse is out, so the two never start in one clock. A start while the observation path
+       is busy is ignored there, and that includes a scheduled capture that started before
+       the write's setup cycle. Software sees the scheduled captures in ``CAP_STATUS`` like
+       its own and cannot tell which capture ran, so it disables adaptation and waits for
+       ``CAP_STATUS.BUSY`` to fall before it starts a capture of its own.
+   * - an abort cause and a captured job
+     - a transmit commit, a latched PA fault or cleared adaptation on a chain whose job is
+       being captured or waits for the coefficient manager aborts that job when the manager
+       takes it, with ``EndAbort`` and no reject, as :doc:`spec/cfg` gives in section Job
+       scheduler.
    * - LUT writes of an import and of the coefficient manager
      - both share the chains' LUT write bus, one write per clock. When both wait, they take
        turns clock by clock, so neither waits for the other's whole table. An import is
@@ -307,4 +316,6 @@ case.
        next sample pair on, and a commit changes only the other predistorter fields. When a
        commit disables adaptation, the manager writes its last good bank into the
        configuration, so the predistorter keeps that bank when the commit's marker reaches
-       it.
+       it. A commit written in the clock of that write-back takes the written-back bank too.
+       A commit that starts adaptation must name a valid LUT bank even with the predistorter
+       bypassed, or it gets ``pslverr``.

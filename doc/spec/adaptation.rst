@@ -143,10 +143,16 @@ Aborts
 
 A PA fault or over-power latched on the job's chain, a commit that changes its transmit
 settings (as above) and a commit that clears its adaptation enable all abort the chain's job.
-The running step ends within 1,200 clocks, no bank is written or swapped, and the job ends with
-``EndAbort``, which is not a reject. A job that is still waiting for time alignment to take it
-ends at once and never reaches alignment. That wait can be long, because alignment may still be
-finishing the previous job, which takes up to W + 1,150 clocks after an abort when its last
+A job is exposed to these causes from its capture start, so one that comes while the capture
+runs or while the job waits in the scheduler's queue aborts it as well, even when the fault was
+cleared or the enable set again before the manager takes the job. The scheduler hands such a
+cause over as ``job_abort`` (see :doc:`cfg`, section Job scheduler, which also gives how a
+discarded capture restarts the window), and a cause in the clock the manager takes the job
+counts too. Such a job ends with ``EndAbort`` two clocks after it is taken (review case RV-4).
+Once a job runs, the running step ends within 1,200 clocks, no bank is written or swapped, and
+the job ends with ``EndAbort``, which is not a reject. A job that is still waiting for time
+alignment to take it ends at once and never reaches alignment. That wait can be long, because
+alignment may still be finishing the previous job, which takes up to W + 1,150 clocks after an abort when its last
 read waits a whole arbiter window W for a grant (see :doc:`align`), so the manager does not let
 an abort wait for it. A job that reaches the manager for a chain that is frozen ends with
 ``EndRefused``, and one for a chain whose adaptation is disabled or whose PA fault is latched
@@ -161,9 +167,13 @@ While a chain's adaptation is enabled in the committed configuration, the manage
 LUT bank select, and the ``lut_bank`` field of the chain's configuration is ignored. When a
 commit enables adaptation, the manager takes the committed ``lut_bank`` as the active and last
 good bank, the last good coefficients as the active ones, and starts with no baseline, no
-measurement and no trial. When a commit clears it, the manager keeps the last good bank active
-and writes its number into the chain's committed, pending and shadow ``lut_bank`` fields, so the
-configuration never selects a rejected or half-written bank (R2-4).
+measurement and no trial. The configuration unit refuses such a commit while that bank is
+invalid, also with the predistorter bypassed (see :doc:`cfg`, section Commit), so the manager
+never drives a bank that was not imported or written. When a commit clears adaptation, the
+manager keeps the last good bank active and writes its number into the chain's committed,
+pending and shadow ``lut_bank`` fields, so the configuration never selects a rejected or
+half-written bank (R2-4). A commit written in the clock of that write-back takes the
+written-back bank as well (review case RV-5).
 
 The coefficient store holds, per chain, the last good set and the trial set of 24 complex
 singles. After reset each last good set is the identity: index 0 is 1.0 and the rest are 0.
@@ -217,10 +227,11 @@ Ports of the coefficient manager
      - dir
      - type
      - function
-   * - ``job_valid``, ``job_ready``, ``job``
+   * - ``job_valid``, ``job_ready``, ``job``, ``job_abort``
      - in/out
-     - ``mtp_job_t``
-     - a captured job from the scheduler (``cap_fail`` set for a failed capture)
+     - ``mtp_job_t``, 1
+     - a captured job from the scheduler (``cap_fail`` set for a failed capture), and its abort
+       flag
    * - ``job_end_valid``, ``job_end_chain``, ``job_end``, ``job_end_cause``
      - out
      - 1, ``ChainIdxW``, ``mtp_job_end_e``, ``mtp_cause_e``

@@ -101,8 +101,10 @@ registers read back the shadow, not ``cfg``.
 
 A write of 1 to COMMIT.GO in access cycle w is checked against the state in cycle w. If it is
 accepted, the whole shadow as it stands in cycle w is copied into the pending struct, so shadow
-writes after w never reach it, and COMMIT_STATUS.PENDING reads 1 from cycle w + 1. The pending
-struct is taken in the first strobe cycle t that satisfies both of these:
+writes after w never reach it, and COMMIT_STATUS.PENDING reads 1 from cycle w + 1. A LUT bank
+write-back in cycle w counts as part of the shadow of cycle w (see Coefficient manager and LUT
+banks below). The pending struct is taken in the first strobe cycle t that satisfies both of
+these:
 
 - t >= w + 2, because the decision is made one cycle ahead from the registered pending flag.
 - t >= t0 + LatTotal + 9, where t0 is the cycle of the previous marker.
@@ -129,29 +131,45 @@ REASON Name                   Condition in cycle w
                               pulse bank that is not valid, or the chain of a pulse import
                               in flight selects the bank that the import writes.
 3      Invalid LUT bank       A chain with ``enable`` set and ``dpd.bypass`` clear selects a
-                              LUT bank that is not valid, or the chain of a LUT import in
-                              flight selects the bank that the import writes, or the chain
-                              of a LUT or coefficient import in flight has ``adapt.enable``
-                              set.
+                              LUT bank that is not valid, or a chain that starts to adapt
+                              selects a LUT bank that is not valid, whatever its
+                              ``dpd.bypass``, or the chain of a LUT import in flight selects
+                              the bank that the import writes, or the chain of a LUT or
+                              coefficient import in flight has ``adapt.enable`` set.
 ====== ====================== =============================================================
 
-Only the settings in the first half of reasons 2 and 3 read a bank, so a chain brought up with
-CFR off and the predistorter bypassed needs no import, and an invalid bank that no import is
-writing can be selected by it. The bank that an import is writing is different. An import is
-in flight while IMP_STATUS.BUSY reads 1, and its bank is the one named by the accepted
-IMP_START. A CFR stage and the predistorter hold the bank they select busy whether they read it
-or not, and the import waits for a busy bank, so a commit that selected it, even with CFR off,
-the predistorter bypassed or the chain disabled, would hold the import until a later commit
-selected the other bank. We refuse such a commit instead, whatever the chain's ``enable``,
-``cfr.stages`` and ``dpd.bypass``. Enabling adaptation during a LUT or coefficient import of the
-chain is refused for the same reason, because the manager would take over the chain's banks and
-could write or select the bank under import.
+A chain *starts to adapt* when the commit has both ``enable`` and ``adapt.enable`` set for it and
+``cfg`` in cycle w does not. Only the settings in the first half of reasons 2 and 3 read a bank, so
+a chain brought up with CFR off and the predistorter bypassed needs no import, and an invalid bank
+that no import is writing can be selected by it, as long as the chain does not start to adapt. The
+bank that an import is writing is different. An import is in flight while IMP_STATUS.BUSY reads 1,
+and its bank is the one named by the accepted IMP_START. A CFR stage and the predistorter hold the
+bank they select busy whether they read it or not, and the import waits for a busy bank, so a
+commit that selected it, even with CFR off, the predistorter bypassed or the chain disabled, would
+hold the import until a later commit selected the other bank. We refuse such a commit instead,
+whatever the chain's ``enable``, ``cfr.stages`` and ``dpd.bypass``. Enabling adaptation during a
+LUT or coefficient import of the chain is refused for the same reason, because the manager would
+take over the chain's banks and could write or select the bank under import.
 
 As an example, chain 0 transmits with ``cfr.stages`` = 0 and pulse bank 0, and software starts
 a pulse import into bank 1 of chain 0. Until IMP_STATUS.BUSY reads 0, a commit that sets chain 0
 to pulse bank 1 is refused with REASON 2 and CHAIN 0, also with ``cfr.stages`` still 0, while a
 commit that keeps bank 0 is accepted. Every accepted import therefore ends by itself, at the
 latest once the pulses and pairs of a bank that was just switched away from have drained.
+
+A chain that starts to adapt is checked even in bypass because the coefficient manager takes the
+committed ``lut_bank`` as its active and last good bank and drives the predistorter with it from
+then on, whatever a later commit names. If that bank were invalid, a later commit that clears
+``dpd.bypass`` and names a valid bank would pass the check and put the unknown contents on air.
+For example, with only LUT bank 1 of chain 0 imported, a commit that enables chain 0 with
+``dpd.bypass`` set, ``lut_bank`` = 0 and ``adapt.enable`` set is refused with REASON 3 and
+CHAIN 0. The same commit naming bank 1 is accepted.
+
+Once a chain adapts, the check of the first half of reason 3 is all we need. The manager writes
+only the bank it does not drive, marks it invalid for the whole update and swaps to it in the
+cycle its ``lut_write_end`` makes it valid, so the bank it drives stays valid. A commit that
+clears ``dpd.bypass`` on an adapting chain therefore never reads an invalid bank, and the
+simulation assertion ``a_owned_bank_valid`` checks this.
 
 For reasons 2 and 3, COMMIT_STATUS.CHAIN gives the lowest failing chain, and a chain that fails
 both reports reason 2. Every commit write with GO set updates REASON and CHAIN, and an accepted
@@ -229,6 +247,14 @@ CH_DPD_CTRL and over a launch in the same cycle, because the pending struct may 
 bank the manager has rejected. Only the bank select changes, and the predistorter reads it at
 the next marker, long after the write-back.
 
+A commit whose access cycle is the cycle of the write-back is checked with the written-back
+bank and copies it into the pending struct, as if the write-back had come a cycle earlier. For
+example, chain 0 adapts with last good bank 0 while the shadow names bank 1. Commit A clears
+``adapt.enable`` and its marker is in cycle t, so the write-back of bank 0 comes in cycle t + 1.
+Whether commit B is written in cycle t, t + 1 or t + 2, its pending struct and then ``cfg``
+name bank 0, and so does the shadow from cycle t + 2 on. If commit B enables adaptation again,
+the manager takes bank 0 as its last good bank.
+
 Commands
 --------
 
@@ -305,14 +331,18 @@ The scheduler starts a capture in cycle t + 1 when these hold in cycle t:
 
 - a chain is due, picked in round robin starting after the chain last started;
 - ``cmd_status.cap_busy`` is low and no capture of the scheduler is running or being started;
-- no CAP_START write is in its access cycle and no software ``cap_start`` is in the cycle;
+- no write to the CAP_START address is on the bus (``psel`` and ``pwrite`` high, in the setup or
+  the access cycle) and no software ``cap_start`` is in the cycle;
 - the queue holds no captured job;
 - ``slot_free`` is not zero;
 - ``eff_len`` equals ``obs.cap_len`` of ``cfg`` (with 3 taken as 2).
 
 ``cmd.cap_start`` and ``cmd.cap_chain`` carry the scheduler's start. A software start is passed
 through when the scheduler does not start, and is dropped if both start in one cycle, which the
-rules above prevent.
+rules above prevent. The write is seen from its setup cycle on because the scheduler decides a
+clock ahead, so its start never falls in the access cycle of a CAP_START write, where it would
+make the observation path ignore the software start in the next clock. The address is decoded
+from ``paddr`` directly, and ``pstrb`` is not looked at.
 
 The capture then runs on the observation path. A capture discarded by a marker is retried there
 and changes nothing here. When it ends with ``cap_done``, the capture is queued as a job with
@@ -324,6 +354,19 @@ chain's flight, and the chain is retried when it is next due.
 The queue holds one job. The next capture can run while the manager works on another chain's
 job, but none starts while a job waits, so every kept capture finds room. ADAPT_STATUS.QUEUED
 reads the queue flag.
+
+The job goes to the manager with an abort flag, ``job_abort``, which is valid while
+``job_valid`` is high. The flag tells the manager that the job's chain met an abort cause after
+its capture started: a ``tx_change`` pulse, a latched PA fault (``pa_status`` bit 0) or
+``adapt_enable`` low. In the cycle the manager takes the job, ``job_abort`` is high exactly when
+such a cause came in some cycle from the scheduler's capture start (the cycle of its
+``cmd.cap_start``) to the cycle before. A ``cap_discard`` of the capture moves the start of that
+window to the discard cycle, because the capture is retried after the commit marker and the
+samples we keep come after every earlier cause. A software capture changes nothing here. The
+causes in the cycle the job is taken are the manager's own (see :doc:`adaptation`, section
+Aborts). For example, with the capture started in cycle 1,000, a PA fault latched in cycles 1,800
+to 1,850 and cleared by software, and the job taken in cycle 5,000, ``job_abort`` is high. Had a
+marker discarded the capture in cycle 1,900, it would be low.
 
 ADAPT_CYCLES holds, from the cycle after a job end, the clocks from the scheduler's capture start
 of that chain to the cycle of the job end, with a 32-bit counter that wraps. For example, a

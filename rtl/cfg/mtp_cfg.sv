@@ -52,6 +52,7 @@ module mtp_cfg
     output logic                              job_valid,
     input  logic                              job_ready,
     output mtp_job_t                          job,
+    output logic                              job_abort,
     input  logic                              job_end_valid,
     input  logic              [ChainIdxW-1:0] job_end_chain,
     input  mtp_job_end_e                      job_end,
@@ -81,6 +82,7 @@ module mtp_cfg
 
   localparam int unsigned ChainsW = 4;
   localparam int unsigned CapPowerW = 48;
+  localparam addr_t CapStartAddr = {RegionCommand, WordCapStart, 2'b00};
 
   typedef logic [MaxChains-1:0][1:0] bank_bits_t;
 
@@ -114,6 +116,7 @@ module mtp_cfg
 
   // State
   mtp_cfg_t shadow_q;
+  mtp_cfg_t snapshot;
   bank_bits_t pulse_valid;
   bank_bits_t lut_valid;
   bank_bits_t pulse_importing;
@@ -167,6 +170,7 @@ module mtp_cfg
   logic [31:0] sched_cycles;
   logic sched_cap_start;
   logic [ChainIdxW-1:0] sched_cap_chain;
+  logic cap_start_write;
   logic [MaxChains-1:0] pending_adapt;
   // Chains at or above NumChains never change
   /* verilator lint_off UNUSEDSIGNAL */
@@ -191,6 +195,13 @@ module mtp_cfg
   function automatic logic chain_mapped(logic [ChainIdxW-1:0] chain);
     return 32'(chain) < NumChains;
   endfunction
+
+  // Only the two enables are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic adapts(mtp_chain_cfg_t chain);
+    return chain.enable && chain.adapt.enable;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // APB front end
   always_ff @(posedge clk or negedge rst_n) begin
@@ -353,7 +364,18 @@ module mtp_cfg
   assign do_write = access && write_q && mapped && !read_only;
   assign trigger  = do_write && strb_q[0];
 
-  // Commit check on the shadow as it stands in the access cycle
+  // The shadow flops take a write-back only at the end of its clock, so a commit in that
+  // clock must copy the written-back bank from here or it would put the stale one on air.
+  always_comb begin
+    snapshot = shadow_q;
+    for (int unsigned ch = 0; ch < NumChains; ch++) begin
+      if (lut_bank_writeback[ch]) snapshot.chain[ch].dpd.lut_bank = lut_bank_sel[ch];
+    end
+  end
+
+  // Commit check on the snapshot of the access cycle. A chain that starts to adapt hands
+  // its lut_bank to the manager as the last good bank, so that bank must be valid even in
+  // bypass.
   always_comb begin
     commit_result = CommitAccepted;
     commit_refuse_chain = '0;
@@ -362,15 +384,16 @@ module mtp_cfg
     end else begin
       for (int unsigned ch = 0; ch < NumChains; ch++) begin
         if (commit_result == CommitAccepted) begin
-          if ((shadow_q.chain[ch].enable && (shadow_q.chain[ch].cfr.stages != '0) &&
-               !pulse_valid[ch][shadow_q.chain[ch].cfr.pulse_bank]) ||
-              pulse_importing[ch][shadow_q.chain[ch].cfr.pulse_bank]) begin
+          if ((snapshot.chain[ch].enable && (snapshot.chain[ch].cfr.stages != '0) &&
+               !pulse_valid[ch][snapshot.chain[ch].cfr.pulse_bank]) ||
+              pulse_importing[ch][snapshot.chain[ch].cfr.pulse_bank]) begin
             commit_result = CommitPulseInvalid;
             commit_refuse_chain = ChainIdxW'(ch);
-          end else if ((shadow_q.chain[ch].enable && !shadow_q.chain[ch].dpd.bypass &&
-                        !lut_valid[ch][shadow_q.chain[ch].dpd.lut_bank]) ||
-                       lut_importing[ch][shadow_q.chain[ch].dpd.lut_bank] ||
-                       (table_importing[ch] && shadow_q.chain[ch].adapt.enable)) begin
+          end else if ((((snapshot.chain[ch].enable && !snapshot.chain[ch].dpd.bypass) ||
+                         (adapts(snapshot.chain[ch]) && !adapts(cfg.chain[ch]))) &&
+                        !lut_valid[ch][snapshot.chain[ch].dpd.lut_bank]) ||
+                       lut_importing[ch][snapshot.chain[ch].dpd.lut_bank] ||
+                       (table_importing[ch] && snapshot.chain[ch].adapt.enable)) begin
             commit_result = CommitLutInvalid;
             commit_refuse_chain = ChainIdxW'(ch);
           end
@@ -571,7 +594,7 @@ module mtp_cfg
       .clk           (clk),
       .rst_n         (rst_n),
       .take          (take),
-      .snapshot      (shadow_q),
+      .snapshot      (snapshot),
       .cfg           (cfg),
       .strobe        (strobe),
       .marker        (marker),
@@ -643,6 +666,11 @@ module mtp_cfg
       .freeze_set        (freeze_set)
   );
 
+  // The scheduler decides a clock ahead, so it must see a CAP_START write from its setup
+  // cycle on. Otherwise its start could fall in the access cycle and the software start
+  // in the next clock would find the observation path busy.
+  assign cap_start_write = psel && pwrite && (paddr == CapStartAddr);
+
   mtp_cfg_sched #(
       .NumChains(NumChains)
   ) u_sched (
@@ -652,22 +680,25 @@ module mtp_cfg
       .eff_len          (eff_len),
       .job_request      (job_request),
       .job_request_chain(job_request_chain),
-      .sw_cap_access    (trigger && in_command && (word == WordCapStart)),
+      .sw_cap_write     (cap_start_write),
       .sw_cap_start     (cmd_q.cap_start),
       .sw_cap_chain     (cmd_q.cap_chain),
       .frozen           (frozen),
       .hold             (hold),
       .pa_fault         (pa_fault),
+      .tx_change        (tx_change),
       .cap_start        (sched_cap_start),
       .cap_chain        (sched_cap_chain),
       .cap_busy         (cmd_status.cap_busy),
       .cap_done         (cmd_status.cap_done),
       .cap_fail         (cmd_status.cap_fail),
+      .cap_discard      (cmd_status.cap_discard),
       .cap_slot         (cmd_status.cap_slot),
       .slot_free        (cmd_status.slot_free),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job              (job),
+      .job_abort        (job_abort),
       .job_end_valid    (job_end_valid),
       .job_end_chain    (job_end_chain),
       .adapt_enable     (adapt_enable),
@@ -726,6 +757,19 @@ module mtp_cfg
 
   a_import_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) cmd.imp_start |-> imp_busy);
+
+  // The commit check never lets an owned chain adopt an invalid bank, and the manager only
+  // writes the bank it does not drive, so a chain that reads its owned bank finds it valid
+  for (genvar ch = 0; ch < NumChains; ch++) begin : g_owned_check
+    a_owned_bank_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lut_bank_own[ch] && cfg.chain[ch].enable && !cfg.chain[ch].dpd.bypass |->
+        lut_valid[ch][lut_bank_sel[ch]]);
+  end
+
+  a_no_start_in_cap_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trigger && in_command && (word == WordCapStart) |-> !cmd.cap_start);
 `endif
 
 endmodule

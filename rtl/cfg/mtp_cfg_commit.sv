@@ -87,14 +87,12 @@ module mtp_cfg_commit
   // Launch decided one clock ahead, so cfg is already new when marker is high
   assign launch = pending_q && (phase_q == PhaseLast) && (flight_q <= FlightLast);
 
-  // Pending struct, contents without reset
+  // Pending struct, contents without reset. A write-back also wins over a take, so the
+  // pending struct never keeps a bank the manager has just handed back.
   always_ff @(posedge clk) begin
-    if (take) begin
-      pending_cfg_q <= snapshot;
-    end else begin
-      for (int unsigned ch = 0; ch < NumChains; ch++) begin
-        if (lut_writeback[ch]) pending_cfg_q.chain[ch].dpd.lut_bank <= lut_owned_bank[ch];
-      end
+    if (take) pending_cfg_q <= snapshot;
+    for (int unsigned ch = 0; ch < NumChains; ch++) begin
+      if (lut_writeback[ch]) pending_cfg_q.chain[ch].dpd.lut_bank <= lut_owned_bank[ch];
     end
   end
 
@@ -199,6 +197,12 @@ module mtp_cfg_commit
 
   a_take_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !pending_q);
+
+  for (genvar ch = 0; ch < NumChains; ch++) begin : g_writeback_check
+    a_pending_takes_writeback :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lut_writeback[ch] |=> pending_cfg_q.chain[ch].dpd.lut_bank == $past(lut_owned_bank[ch]));
+  end
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
 // Adaptation job scheduler. Each chain has an interval timer in units of 16 clocks,
 // and due chains are served in round robin by starting a capture on the observation
 // path. A capture that kept its slot becomes a job for the coefficient manager through
-// a queue of one, and the chain stays busy until the manager ends that job.
+// a queue of one, and the chain stays busy until the manager ends that job. The job
+// carries a flag for any abort cause its chain met after the capture started.
 module mtp_cfg_sched
   import mtp_pkg::*;
 #(
@@ -23,7 +24,7 @@ module mtp_cfg_sched
     // Software requests
     input logic                 job_request,
     input logic [ChainIdxW-1:0] job_request_chain,
-    input logic                 sw_cap_access,
+    input logic                 sw_cap_write,
     input logic                 sw_cap_start,
     input logic [ChainIdxW-1:0] sw_cap_chain,
 
@@ -31,6 +32,7 @@ module mtp_cfg_sched
     input logic [NumChains-1:0] frozen,
     input logic [NumChains-1:0] hold,
     input logic [NumChains-1:0] pa_fault,
+    input logic [NumChains-1:0] tx_change,
 
     // Observation path and capture memory
     output logic                 cap_start,
@@ -38,6 +40,7 @@ module mtp_cfg_sched
     input  logic                 cap_busy,
     input  logic                 cap_done,
     input  logic                 cap_fail,
+    input  logic                 cap_discard,
     input  logic [ CapSlotW-1:0] cap_slot,
     input  logic [ CapSlots-1:0] slot_free,
 
@@ -45,6 +48,7 @@ module mtp_cfg_sched
     output logic                 job_valid,
     input  logic                 job_ready,
     output job_t                 job,
+    output logic                 job_abort,
     input  logic                 job_end_valid,
     input  logic [ChainIdxW-1:0] job_end_chain,
 
@@ -89,6 +93,10 @@ module mtp_cfg_sched
   logic slot_available;
   logic own_end;
   logic own_kept;
+  logic [MaxChains-1:0] abort_cause_all;
+  logic job_tracked;
+  logic abort_seen;
+  logic abort_q;
 
   // Chain eligibility
   always_comb begin
@@ -132,7 +140,7 @@ module mtp_cfg_sched
   // Capture start conditions
   assign len_wanted = (cfg.obs.cap_len == 2'd3) ? 2'd2 : cfg.obs.cap_len;
   assign slot_available = |slot_free;
-  assign start_now = pick_found && !cap_busy && !own_q && !start_q && !sw_cap_access &&
+  assign start_now = pick_found && !cap_busy && !own_q && !start_q && !sw_cap_write &&
       !sw_cap_start && !queue_valid_q && slot_available && (eff_len == len_wanted);
 
   // Outcome of our own capture, a failure without done means no slot was found
@@ -210,8 +218,8 @@ module mtp_cfg_sched
     end
   end
 
-  // The scheduler wins a start in the same clock as software, which it never meets
-  // because it stays off while a software start is being written
+  // The scheduler would win a start in the same clock as software, but it never meets one
+  // because it decides nothing while a CAP_START write is on the bus or its pulse is out
   assign cap_start = start_q || sw_cap_start;
   assign cap_chain = start_q ? start_chain_q : sw_cap_chain;
 
@@ -239,6 +247,29 @@ module mtp_cfg_sched
   assign job_valid = queue_valid_q;
   assign job = queue_q;
   assign queued = queue_valid_q;
+
+  // Abort causes met by the capture or the queued job
+  always_comb begin
+    abort_cause_all = '0;
+    abort_cause_all[NumChains-1:0] = tx_change | pa_fault | ~adapt_enable;
+  end
+
+  // At most one of the two exists, and both belong to own_chain_q. A discard restarts the
+  // capture after the marker, so the causes before it no longer touch the samples we keep.
+  assign job_tracked = own_q || queue_valid_q;
+  assign abort_seen = job_tracked && abort_cause_all[own_chain_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else if (abort_seen) begin
+      abort_q <= 1'b1;
+    end else if (start_q || (own_q && cap_discard)) begin
+      abort_q <= 1'b0;
+    end
+  end
+
+  assign job_abort = abort_q;
 
   // Job length from its capture start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -275,6 +306,14 @@ module mtp_cfg_sched
 
   a_no_start_collision :
   assert property (@(posedge clk) disable iff (!rst_n) !(start_q && sw_cap_start));
+
+  // A cause on the job's chain reaches the manager with the job, however long it waits
+  a_abort_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_seen |=> job_abort);
+
+  a_abort_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_abort && !job_ready |=> job_abort);
 
   for (genvar ch = 0; ch < NumChains; ch++) begin : g_check
     a_end_in_flight :

@@ -25,6 +25,7 @@ module mtp_coef
     input  logic     job_valid,
     output logic     job_ready,
     input  mtp_job_t job,
+    input  logic     job_abort,
 
     output logic                         job_end_valid,
     output logic         [ChainIdxW-1:0] job_end_chain,
@@ -199,6 +200,7 @@ module mtp_coef
       .job_valid          (job_valid),
       .job_ready          (job_ready),
       .job                (job),
+      .job_abort          (job_abort),
       .job_end_valid      (job_end_valid),
       .job_end_chain      (job_end_chain),
       .job_end            (job_end),
@@ -608,8 +610,9 @@ module mtp_coef
   logic aborting_q;
   logic [$clog2(AbortClocks+2)-1:0] abort_age_q;
 
-  assign aborting = job_open_q && !job_end_valid && (pa_fault_all[job_chain_q]
-      || tx_change_all[job_chain_q] || !adapt_enable_all[job_chain_q]);
+  assign aborting = (job_valid && job_ready && job_abort) || (job_open_q && !job_end_valid
+      && (pa_fault_all[job_chain_q] || tx_change_all[job_chain_q]
+      || !adapt_enable_all[job_chain_q]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

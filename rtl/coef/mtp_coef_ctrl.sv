@@ -2,8 +2,8 @@
 // through alignment, the NMSE task, the judge, the solve with the damped
 // update and the LUT conversion, and ends every accepted job exactly once
 // with its slot release. A PA fault, a transmit change or a cleared enable on
-// the job's chain aborts the job, and the chain state itself is kept in
-// mtp_coef_chains.
+// the job's chain aborts the job, and so does the scheduler's flag for a cause
+// met before we took it. The chain state itself is kept in mtp_coef_chains.
 module mtp_coef_ctrl
   import mtp_pkg::*;
 #(
@@ -23,6 +23,7 @@ module mtp_coef_ctrl
     input  logic     job_valid,
     output logic     job_ready,
     input  mtp_job_t job,
+    input  logic     job_abort,
 
     output logic                         job_end_valid,
     output logic         [ChainIdxW-1:0] job_end_chain,
@@ -452,8 +453,9 @@ module mtp_coef_ctrl
 
       if (state_q == JobIdle && job_valid && job_ready) begin
         job_q <= job;
-        // A transmit change in the accepting clock already aborts the job
-        abort_q <= tx_change[job.chain];
+        // The scheduler's flag covers the clocks before this one
+        abort_q <= job_abort || tx_change[job.chain] || pa_fault[job.chain]
+            || !adapt_enable[job.chain];
         abort_sent_q <= 1'b0;
         align_holding_q <= 1'b0;
         solve_failed_q <= 1'b0;
@@ -625,6 +627,10 @@ module mtp_coef_ctrl
 
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> !abort_now)
   else $error("mtp_coef_ctrl: bank swap of an aborted job");
+
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready && job_abort
+      |-> ##2 job_end_valid && end_q == EndAbort)
+  else $error("mtp_coef_ctrl: job flagged by the scheduler did not end with EndAbort");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       lut_start |-> !chain_trial && chain_active_bank == chain_good_bank)

@@ -122,6 +122,7 @@ module mtp_dfe
   logic                                   job_valid;
   logic                                   job_ready;
   mtp_job_t                               job;
+  logic                                   job_abort;
   logic                                   job_end_valid;
   logic              [ChainIdxW-1:0]      job_end_chain;
   mtp_job_end_e                           job_end;
@@ -239,6 +240,7 @@ module mtp_dfe
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job               (job),
+      .job_abort         (job_abort),
       .job_end_valid     (job_end_valid),
       .job_end_chain     (job_end_chain),
       .job_end           (job_end),
@@ -668,6 +670,7 @@ module mtp_dfe
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job               (job),
+      .job_abort         (job_abort),
       .job_end_valid     (job_end_valid),
       .job_end_chain     (job_end_chain),
       .job_end           (job_end),

@@ -24,6 +24,7 @@ module mtp_fv_coef_jobs
 
     input logic     job_valid,
     input mtp_job_t job,
+    input logic     job_abort,
 
     // Free choices of the alignment unit
     input logic              align_answer,
@@ -116,6 +117,7 @@ module mtp_fv_coef_jobs
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job               (job),
+      .job_abort         (job_abort),
       .job_end_valid     (job_end_valid),
       .job_end_chain     (job_end_chain),
       .job_end           (job_end),
@@ -214,8 +216,8 @@ module mtp_fv_coef_jobs
   logic [AgeW-1:0] abort_age_q = '0;
 
   assign accept = job_valid && job_ready;
-  assign abort_event = job_open_q && !job_end_valid
-      && (pa_fault[job_q.chain] || tx_change[job_q.chain] || !adapt_enable[job_q.chain]);
+  assign abort_event = (accept && job_abort) || (job_open_q && !job_end_valid
+      && (pa_fault[job_q.chain] || tx_change[job_q.chain] || !adapt_enable[job_q.chain]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -23,6 +23,7 @@ module mtp_fv_lut_banks
 
     input logic     job_valid,
     input mtp_job_t job,
+    input logic     job_abort,
 
     // Free choices of the alignment unit and the engine
     input logic              align_answer,
@@ -134,6 +135,7 @@ module mtp_fv_lut_banks
       .job_valid         (job_valid),
       .job_ready         (),
       .job               (job),
+      .job_abort         (job_abort),
       .job_end_valid     (),
       .job_end_chain     (),
       .job_end           (),

@@ -422,7 +422,11 @@ class CfgModel:
                 return COMMIT_PULSE, chain
             if self.importing(TARGET_PULSE, chain, pulse):
                 return COMMIT_PULSE, chain
-            if enable and not bypass and not self.lut_valid[chain][lut]:
+            # A chain that starts to adapt hands its bank to the manager, bypassed or not
+            committed, index = self.chain_words(self.committed, chain)
+            adapting = self.field(committed, "CH_CTRL", "ENABLE", index) and self.field(
+                committed, "CH_ADAPT_CTRL", "ENABLE", index)
+            if enable and (not bypass or (adapt and not adapting)) and not self.lut_valid[chain][lut]:
                 return COMMIT_LUT, chain
             if self.importing(TARGET_LUT, chain, lut):
                 return COMMIT_LUT, chain

@@ -649,6 +649,15 @@ async def commit_keeps_off_import(dut):
     await finish_import(bench, error=True)
     assert await bench.field("BANK_VALID", "LUT") == 0
 
+    # A chain that starts to adapt needs a valid bank even in bypass, so bank 1 is imported
+    assert await bench.write("CH_ADAPT_CTRL", encode(bench, "CH_ADAPT_CTRL", enable=1), last) == 0
+    assert await bench.write("CH_DPD_CTRL", encode(bench, "CH_DPD_CTRL", bypass=1, lut_bank=1), last) == 0
+    assert await commit(bench) == 1, "adaptation started on an invalid LUT bank"
+    assert await commit_status(bench) == (3, last)
+    assert await bench.write("CH_ADAPT_CTRL", 0, last) == 0
+    assert await import_start(bench, 1, last, 1) == 0
+    await finish_import(bench)
+
     # Coefficient import: only the adaptation enable of its chain is refused
     assert await import_start(bench, 2, last, 0) == 0
     assert await bench.write("CH_ADAPT_CTRL", encode(bench, "CH_ADAPT_CTRL", enable=1), last) == 0

@@ -83,6 +83,7 @@ class Env:
         self.in_reset = False
         self.apb = None
         self.watch = []
+        self.has_job_abort = hasattr(dut, "job_abort")
 
     # Register map
 
@@ -115,6 +116,11 @@ class Env:
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
         await self.reset(3)
+        # A commit that starts adaptation on an invalid LUT bank is refused, and bank 0 is
+        # selected from reset, so no import can fill it. We mark it valid through the
+        # manager's write-end input instead.
+        self.pulse(lut_write_end=sum(1 << (2 * chain) for chain in range(self.chains)))
+        await self.cycles(1)
 
     async def reset(self, cycles):
         self.in_reset = True
@@ -217,6 +223,7 @@ class Env:
                 self.cap_end = self.cycle + self.capture_clocks
         if int(dut.job_valid.value) and job_ready:
             job = unpack(JOB_FIELDS, int(dut.job.value))
+            job["abort"] = int(dut.job_abort.value) if self.has_job_abort else 0
             job["cycle"] = self.cycle
             job["end"] = self.cycle + self.job_clocks
             self.jobs.append(job)
@@ -598,3 +605,195 @@ async def reset_mid_job(dut):
     count = len(env.starts)
     await env.cycles(300)
     assert len(env.starts) == count, "capture after reset with adaptation off"
+
+
+# Abort flag of the captured job
+
+class Causes:
+    """Cycles in which tx_change, a latched PA fault or a low adaptation enable hit a chain."""
+
+    def __init__(self, env):
+        self.env = env
+        self.seen = []
+        env.watch.append(self.record)
+
+    def record(self, cycle):
+        dut = self.env.dut
+        tx = int(dut.tx_change.value)
+        enable = int(dut.adapt_enable.value)
+        for chain in range(self.env.chains):
+            if tx >> chain & 1:
+                self.seen.append((cycle, chain, "tx"))
+            if self.env.pa_status >> (4 * chain) & 1:
+                self.seen.append((cycle, chain, "pa"))
+            if not enable >> chain & 1:
+                self.seen.append((cycle, chain, "off"))
+
+    def between(self, chain, first, last):
+        return sorted({kind for cycle, c, kind in self.seen if c == chain and first <= cycle <= last})
+
+
+async def apply_cause(env, chain, kind, gain):
+    """One abort cause on a chain: a gain commit, a PA fault that software clears, or
+    adaptation disabled and enabled again."""
+    if kind == "tx":
+        assert await env.write("CH_OUT_GAIN", gain, chain) == 0
+        assert await env.write("COMMIT", 1) == 0
+        await env.wait_for(lambda: int(env.dut.tx_change.value) >> chain & 1, 1500, "tx_change")
+    elif kind == "pa":
+        env.pa_status |= 1 << (4 * chain)
+        await env.cycles(20)
+        env.pa_status &= ~(1 << (4 * chain))
+    else:
+        for enable in (0, 1):
+            assert await env.write("CH_ADAPT_CTRL", env.encode("CH_ADAPT_CTRL", enable=enable, mu=64),
+                                   chain) == 0
+            assert await env.write("COMMIT", 1) == 0
+            await env.wait_for(lambda: (int(env.dut.adapt_enable.value) >> chain & 1) == enable, 1500,
+                               f"adapt_enable {enable}")
+    await env.cycles(2)
+
+
+async def captured_job(env, chain, during_capture=(), while_queued=(), gain=0x3000):
+    """Hold the manager off, let the scheduler capture the chain, apply causes during the
+    capture and while its job waits, then hand the job over and return it with the cycles
+    of its capture start, capture end and acceptance."""
+    env.job_ready = False
+    taken = [job["cycle"] for job in env.jobs]
+    after = max(taken) if taken else -1
+    await env.wait_for(lambda: env.starts and env.starts[-1][0] > after and env.starts[-1][1] == chain,
+                       4000, f"capture of chain {chain}")
+    start = env.starts[-1][0]
+    for target, kind in during_capture:
+        await apply_cause(env, target, kind, gain)
+        gain += 0x10
+    assert env.cap_busy, "the capture ended before its causes were applied"
+    await env.wait_for(lambda: int(env.dut.job_valid.value) == 1, env.capture_clocks + 10, "queued job")
+    end = env.cycle
+    for target, kind in while_queued:
+        await apply_cause(env, target, kind, gain)
+        gain += 0x10
+    jobs = len(env.jobs)
+    env.job_ready = True
+    await env.wait_for(lambda: len(env.jobs) > jobs, 10, "job taken")
+    job = env.jobs[-1]
+    assert job["chain"] == chain
+    await env.wait_for(lambda: env.job is None, env.job_clocks + 10, "job end")
+    return job, start, end, job["cycle"]
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def abort_flag_causes(dut):
+    """A transmit change, a PA fault or a cleared adaptation enable of the job's chain, met
+    during its capture or while its job waits, is handed over with the job. A clean job and
+    a cause on another chain give no flag."""
+    env = Env(dut, capture_clocks=4000, job_clocks=100)
+    await env.start()
+    causes = Causes(env)
+    chain = env.chains - 1
+    other = 0 if env.chains > 1 else None
+    await env.setup_chain(chain, 0)
+    await env.commit()
+    gain = 0x3000
+    for phase in ("capture", "queued"):
+        for kind in ("tx", "pa", "off"):
+            gain += 0x100
+            during = [(chain, kind)] if phase == "capture" else []
+            waiting = [(chain, kind)] if phase == "queued" else []
+            job, start, end, taken = await captured_job(env, chain, during, waiting, gain)
+            window = (start, end - 1) if phase == "capture" else (end, taken - 1)
+            assert kind in causes.between(chain, *window), \
+                f"{kind} {phase}: cause not seen in cycles {window}: {causes.seen[-5:]}"
+            assert job["abort"] == 1, f"{kind} {phase}: job taken in cycle {taken} without its abort flag"
+
+            # The next capture start clears the flag
+            job, start, end, taken = await captured_job(env, chain)
+            assert not causes.between(chain, start, taken), causes.between(chain, start, taken)
+            assert job["abort"] == 0, f"clean job after {kind} {phase} flagged"
+
+    if other is not None:
+        for kind in ("tx", "pa"):
+            gain += 0x100
+            job, start, end, taken = await captured_job(env, chain, [(other, kind)], [(other, kind)], gain)
+            assert kind in causes.between(other, start, taken)
+            assert job["abort"] == 0, f"{kind} on chain {other} flagged the job of chain {chain}"
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def abort_flag_discard_and_software(dut):
+    """A discard restarts the capture, so only causes from it on count. A software capture
+    start leaves the flag of a waiting job alone."""
+    env = Env(dut, capture_clocks=2000, job_clocks=100)
+    await env.start()
+    await env.setup_chain(0, 0)
+    await env.commit()
+
+    # A PA fault before the discard, none after it
+    env.job_ready = False
+    await env.wait_for(lambda: env.starts, 2000, "first capture")
+    await env.cycles(10)
+    await apply_cause(env, 0, "pa", 0)
+    await env.cycles(10)
+    env.pulse(cap_discard=1)
+    await env.cycles(2)
+    await env.wait_for(lambda: int(dut.job_valid.value) == 1, 2100, "queued job")
+    env.job_ready = True
+    await env.wait_for(lambda: len(env.jobs) == 1, 10, "job taken")
+    assert env.jobs[0]["abort"] == 0, "a cause before the discard flagged the retried capture"
+    await env.wait_for(lambda: env.job is None, 200, "job end")
+
+    # A PA fault after the discard
+    env.job_ready = False
+    count = len(env.starts)
+    await env.wait_for(lambda: len(env.starts) > count, 2000, "second capture")
+    await env.cycles(10)
+    env.pulse(cap_discard=1)
+    await env.cycles(10)
+    await apply_cause(env, 0, "pa", 0)
+    await env.wait_for(lambda: int(dut.job_valid.value) == 1, 2100, "queued job")
+    env.job_ready = True
+    await env.wait_for(lambda: len(env.jobs) == 2, 10, "job taken")
+    assert env.jobs[1]["abort"] == 1, "a cause after the discard was lost"
+    await env.wait_for(lambda: env.job is None, 200, "job end")
+
+    # A flagged job waits through a software capture
+    env.job_ready = False
+    count = len(env.starts)
+    await env.wait_for(lambda: len(env.starts) > count, 2000, "third capture")
+    await env.wait_for(lambda: int(dut.job_valid.value) == 1, 2100, "queued job")
+    await apply_cause(env, 0, "pa", 0)
+    assert await env.write("CAP_START", 0) == 0
+    await env.wait_for(lambda: env.cap_busy, 10, "software capture")
+    await env.wait_for(lambda: not env.cap_busy, 2100, "software capture end")
+    env.job_ready = True
+    await env.wait_for(lambda: len(env.jobs) == 3, 10, "job taken")
+    assert env.jobs[2]["abort"] == 1, "a software capture start cleared the flag of the waiting job"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def cap_start_write_meets_schedule(dut):
+    """A chain that becomes due in the setup cycle of a CAP_START write leaves the
+    observation path to the software start."""
+    env = Env(dut, capture_clocks=200, job_clocks=100)
+    await env.start()
+    env.eff_len = 1
+    await env.setup_chain(0, 0)
+    await env.commit()
+    await env.cycles(100)
+    assert not env.starts, "capture started with a new length waiting"
+
+    # The length comes into force in the setup cycle, so the chain is due from then on
+    chain = 1 % env.chains
+    req = {"write": 1, "addr": env.addr("CAP_START"), "data": chain, "phase": "setup", "done": False}
+    env.apb = req
+    env.eff_len = 0
+    while not req["done"]:
+        await env.tick()
+    assert req["error"] == 0
+    access = req["cycle"]
+    await env.cycles(4)
+    assert env.starts[0] == (access + 1, chain), \
+        f"CAP_START access in cycle {access}, capture starts {env.starts[:3]}"
+    await env.wait_for(lambda: env.jobs, 1000, "scheduled job")
+    assert env.starts[1][1] == 0 and env.starts[1][0] > access + 1 + env.capture_clocks
+    assert len(env.jobs) == 1 and env.jobs[0]["cycle"] > env.starts[1][0]

@@ -19,3 +19,11 @@ def test_cfg_sched():
 
 def test_cfg_sched_one_chain():
     simrun.run("mtp_cfg", "tb_cfg_sched", SOURCES, "cfg1", parameters={"NumChains": 1})
+
+
+def test_cfg_commit():
+    simrun.run("mtp_cfg", "tb_cfg_commit", SOURCES, "cfg4", parameters={"NumChains": 4})
+
+
+def test_cfg_commit_one_chain():
+    simrun.run("mtp_cfg", "tb_cfg_commit", SOURCES, "cfg1", parameters={"NumChains": 1})

@@ -79,7 +79,7 @@ class Job:
     """One job as the test scripts it: what the responders answer, and where to abort."""
 
     def __init__(self, chain, slot=0, cap_fail=False, align_cause=0, x=0.01, sigma=0.0005,
-                 solve_cause=0, delta=None, abort=None, cap_len=1):
+                 solve_cause=0, delta=None, abort=None, cap_len=1, capture=0):
         self.chain = chain
         self.slot = slot
         self.cap_len = cap_len
@@ -91,6 +91,10 @@ class Job:
         self.solve_cause = solve_cause
         self.delta = delta
         self.abort = abort  # (step, kind) with kind "pa", "tx" or "off"
+        # Clocks of capture before the job is offered, and the scheduler's abort flag
+        self.capture = capture
+        self.offer_at = None
+        self.flagged = False
 
 
 class CoefTb:
@@ -122,6 +126,7 @@ class CoefTb:
         # ADAPT_JUDGE_SCATTER, at its reset value unless a test changes it
         self.scatter = ref.SCATTER
         self.has_scatter = hasattr(dut, "judge_scatter")
+        self.has_job_abort = hasattr(dut, "job_abort")
         self.bursty = False
         self.lut_stall = 0
         self.imports_at_solve = []
@@ -152,14 +157,25 @@ class CoefTb:
         dut.pa_fault.value = sum(v << c for c, v in enumerate(self.pa_fault))
         dut.tx_change.value = sum(v << c for c, v in enumerate(self.tx_pulse))
         dut.unfreeze.value = sum(v << c for c, v in enumerate(self.unfreeze_pulse))
+
+        # The scheduler stand-in offers a job after its capture, with the flag of every abort
+        # cause its chain met from the capture start up to the clock before
+        job = self.job_queue[0] if self.job_queue else None
+        if job is not None and job.offer_at is None:
+            job.offer_at = self.cycle + job.capture
+        offered = job is not None and self.cycle >= job.offer_at
+        dut.job_valid.value = int(offered)
+        dut.job.value = (
+            pack([(2, job.chain), (2, job.slot), (2, job.cap_len), (1, 0), (1, job.cap_fail)]) if offered else 0
+        )
+        if self.has_job_abort:
+            dut.job_abort.value = int(offered and job.flagged)
+        for waiting in self.job_queue:
+            chain = waiting.chain
+            if self.tx_pulse[chain] or self.pa_fault[chain] or not self.adapt_enable[chain]:
+                waiting.flagged = True
         self.tx_pulse = [0] * CHAINS
         self.unfreeze_pulse = [0] * CHAINS
-
-        job = self.job_queue[0] if self.job_queue else None
-        dut.job_valid.value = int(job is not None)
-        dut.job.value = (
-            pack([(2, job.chain), (2, job.slot), (2, job.cap_len), (1, 0), (1, job.cap_fail)]) if job else 0
-        )
         if self.has_scatter:
             dut.judge_scatter.value = bits(self.scatter)
 
@@ -374,10 +390,12 @@ class CoefTb:
         dut.rst_n.value = 0
         # Every input at a random value while in reset
         for name in ("adapt_enable", "mu", "basis", "lut_bank_cfg", "tx_change", "pa_fault",
-                     "unfreeze", "job_valid", "job", "align_job_ready", "align_result_valid",
+                     "unfreeze", "job_valid", "job", "job_abort", "align_job_ready", "align_result_valid",
                      "align_result", "nmse_ready", "nmse_done", "nmse_result", "solve_ready",
                      "solve_done", "solve_result", "delta_valid", "delta", "lut_wr_ready",
                      "coef_wr_valid", "coef_wr", "coef_rd_chain", "coef_rd_set", "coef_rd_index"):
+            if name == "job_abort" and not self.has_job_abort:
+                continue
             handle = getattr(dut, name)
             handle.value = self.rng.getrandbits(len(handle))
         for _ in range(cycles):
@@ -1273,3 +1291,134 @@ async def judge_sweep_chains(dut):
     assert not broken and not differences, (
         f"{len(broken)} of {chains} chains break the outcome rule, {len(differences)} differ from the reference "
         f"or the sweep; first: {(broken + differences)[0]}")
+
+
+# Causes that come before the manager takes the job
+
+async def wait_ends(tb, count, limit=40000):
+    for _ in range(limit):
+        await tb.clocks()
+        if len(tb.ends) >= count:
+            break
+    await tb.clocks(2)
+    assert len(tb.ends) == count, f"{len(tb.ends)} of {count} jobs ended: {tb.ends}"
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def tx_change_before_accept(dut):
+    """A transmit change late in a job's capture, before the manager takes the job, aborts it (DR-4)."""
+    tb = await make_tb(dut, 121)
+    for before in (1, 2, 30):
+        await tb.enable(3, orders=[2, 1, 0, 0, 0, 0, 0, 0])
+        await baseline(tb, 3)
+        assert int(dut.job_ready.value)
+        tb.clear_records()
+        job = Job(3, slot=1, x=0.004, sigma=0.0001, capture=40)
+        job.delta = tb.random_delta(3)
+        tb.job_queue.append(job)
+        await tb.clocks(40 - before)
+        assert tb.job_queue and not int(dut.job_busy.value)
+        tb.tx_pulse[3] = 1
+        chain = tb.model[3]
+        chain.tx_change()
+        await wait_ends(tb, 1)
+        assert tb.ends == [(3, ref.END_ABORT, 0)], f"tx_change {before} clocks before the offer: ends {tb.ends}"
+        assert tb.releases == [1]
+        assert not tb.lut_writes
+        chain.hold = False
+        chain.end(ref.END_ABORT, ref.CAUSE_NONE, True)
+        tb.current = None
+        await tb.check_status([3])
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def tx_change_while_queued(dut):
+    """Chain 3's job waits behind a job of chain 0 and gets a transmit change meanwhile (DR-4)."""
+    tb = await make_tb(dut, 122)
+    await tb.enable(0, orders=[1, 0, 0, 0, 0, 0, 0, 0])
+    await tb.enable(3, orders=[2, 1, 0, 0, 0, 0, 0, 0])
+    await baseline(tb, 3)
+    tb.clear_records()
+    first = Job(0, slot=0, x=0.01, sigma=0.0002)
+    second = Job(3, slot=1, x=0.004, sigma=0.0001)
+    first.delta = tb.random_delta(1)
+    second.delta = tb.random_delta(3)
+    tb.job_queue += [first, second]
+    for _ in range(2000):
+        await tb.clocks()
+        if tb.current is first:
+            break
+    await tb.clocks(3)
+    assert tb.current is first and tb.job_queue == [second], "chain 3's job is not waiting"
+    tb.tx_pulse[3] = 1
+    tb.model[3].tx_change()
+    await wait_ends(tb, 2)
+    tb.abort_kind = None
+    want_first = tb.predict(first, tb.model[0], 1)
+    chain = tb.model[3]
+    chain.hold = False
+    chain.end(ref.END_ABORT, ref.CAUSE_NONE, True)
+    assert tb.ends == [(0,) + want_first[:2], (3, ref.END_ABORT, 0)], f"ends {tb.ends}"
+    assert tb.releases == [0, 1]
+    assert not tb.lut_writes
+    tb.current = None
+    await tb.check_status([0, 3])
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def pa_fault_cleared_before_accept(dut):
+    """A PA fault that software clears while the job waits aborts the job with no reject."""
+    tb = await make_tb(dut, 123)
+    await tb.enable(0, orders=[1, 0, 0, 0, 0, 0, 0, 0])
+    await tb.enable(3, orders=[2, 1, 0, 0, 0, 0, 0, 0])
+    await baseline(tb, 3)
+
+    # The output was ramped down during the capture, so it failed screening
+    tb.clear_records()
+    first = Job(0, slot=0, x=0.01, sigma=0.0002)
+    second = Job(3, slot=1, cap_fail=True)
+    first.delta = tb.random_delta(1)
+    tb.job_queue += [first, second]
+    for _ in range(2000):
+        await tb.clocks()
+        if tb.current is first:
+            break
+    tb.pa_fault[3] = 1
+    tb.model[3].pa_fault()
+    await tb.clocks(3)
+    tb.pa_fault[3] = 0
+    await tb.clocks(1)
+    assert tb.current is first and tb.job_queue == [second], "chain 3's job is not waiting"
+    await wait_ends(tb, 2)
+    tb.abort_kind = None
+    want_first = tb.predict(first, tb.model[0], 1)
+    chain = tb.model[3]
+    chain.hold = False
+    chain.end(ref.END_ABORT, ref.CAUSE_NONE, True)
+    assert tb.ends == [(0,) + want_first[:2], (3, ref.END_ABORT, 0)], f"ends {tb.ends}"
+    tb.current = None
+    await tb.check_status([0, 3])
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def enable_toggled_before_accept(dut):
+    """Adaptation disabled and enabled again during a job's capture aborts the job."""
+    tb = await make_tb(dut, 124)
+    await tb.enable(3, orders=[2, 1, 0, 0, 0, 0, 0, 0])
+    await baseline(tb, 3)
+    tb.clear_records()
+    job = Job(3, slot=2, x=0.004, sigma=0.0001, capture=60)
+    job.delta = tb.random_delta(3)
+    tb.job_queue.append(job)
+    await tb.clocks(5)
+    await tb.disable(3)
+    await tb.enable(3, orders=[2, 1, 0, 0, 0, 0, 0, 0])
+    assert tb.job_queue and not int(dut.job_busy.value)
+    await wait_ends(tb, 1)
+    chain = tb.model[3]
+    chain.hold = False
+    chain.end(ref.END_ABORT, ref.CAUSE_NONE, True)
+    assert tb.ends == [(3, ref.END_ABORT, 0)], f"ends {tb.ends}"
+    assert not tb.lut_writes
+    tb.current = None
+    await tb.check_status([3])
