@@ -8,6 +8,7 @@ adaptation and configuration unit specifications."""
 import cocotb
 
 from dfe_env import Dfe, expect
+from mtp_model import identity_lut
 
 ONE = 0x3F800000
 END_REJECT = 1
@@ -38,6 +39,11 @@ async def wait_jobs(dfe, count, limit, chain=0):
 
 async def enable_adaptation(dfe, chain=0, interval=0, enable=1):
     regs = dfe.regs
+    # Adaptation starts only on a valid LUT bank, and bank 0 is selected from reset, so the
+    # chain names an imported bank 1 in bypass
+    if not regs["BANK_VALID"].decode(await dfe.read("BANK_VALID"), "LUT") >> (2 * chain + 1) & 1:
+        await dfe.import_lut(chain, 1, identity_lut()[1])
+    await dfe.write("CH_DPD_CTRL", regs["CH_DPD_CTRL"].encode(bypass=1, lut_bank=1), chain)
     await dfe.write("CH_ADAPT_ORDER", 1, chain)
     await dfe.write("CH_ADAPT_INTERVAL", interval, chain)
     await dfe.write("CH_ADAPT_CTRL", regs["CH_ADAPT_CTRL"].encode(enable=enable, mu=64), chain)

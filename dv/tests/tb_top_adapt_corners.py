@@ -376,6 +376,17 @@ async def layout_commit_marker_not_straddled(dut):
 @cocotb.test(timeout_time=1500, timeout_unit="ms")
 async def writeback_reaches_pending_commit(dut):
     """Adaptation off mid-job with a second commit pending: the pending commit takes the last good bank."""
+    await pending_commit_case(dut, 0)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def writeback_same_clock_as_commit(dut):
+    """As above, with the second commit's access cycle in the clock of the write-back (review case RV-5)."""
+    await pending_commit_case(dut, 1)
+
+
+async def pending_commit_case(dut, offset):
+    """Second commit written offset clocks after the first one's marker."""
     bench = AdaptBench(dut, seed=64)
     await bench.start(adapt=False, keep_axi=True)
     log = dut._log.info
@@ -396,7 +407,8 @@ async def writeback_reaches_pending_commit(dut):
 
     # Software's shadow names bank 1, and a commit clears the enable while the job aligns. The
     # second commit is written with its access cycle on the first one's marker, the earliest
-    # cycle it can be accepted, so its copy of the shadow is taken before any write-back.
+    # cycle it can be accepted, so its copy of the shadow is taken before any write-back. One
+    # clock later its access cycle is the clock of the write-back itself.
     await bench.request()
     step = 0
     for _ in range(400):
@@ -413,16 +425,17 @@ async def writeback_reaches_pending_commit(dut):
     expect(not error, "the first commit was refused")
     first_stamp = bench.dfe.expected_stamp(first_access)
     marker_cycle = 3 * first_stamp
-    while int(dut.tb_cycle.value) - CYCLE0 < marker_cycle - 1:
+    while int(dut.tb_cycle.value) - CYCLE0 < marker_cycle + offset - 1:
         await FallingEdge(dut.clk)
     error, second_access = await bench.dfe.commit_write()
     expect(not error, f"the second commit, written in cycle {second_access}, was refused")
-    expect(second_access == marker_cycle, f"the second commit was written in cycle {second_access}, not in the "
-           f"marker cycle {marker_cycle} of the first")
+    expect(second_access == marker_cycle + offset, f"the second commit was written in cycle {second_access}, "
+           f"not {offset} clocks after the marker cycle {marker_cycle} of the first")
     stamp = await bench.dfe.read("COMMIT_STAMP")
     expect(stamp == first_stamp, f"the first commit took effect at strobe {stamp}, expected {first_stamp}")
     bench.dfe.last_stamp = first_stamp
-    log(f"first commit at strobe {first_stamp}; second commit written in its marker cycle {second_access}")
+    log(f"first commit at strobe {first_stamp} (marker cycle {marker_cycle}); second commit written in cycle "
+        f"{second_access}")
     for _ in range(400):
         if not bench.field(await bench.dfe.read("COMMIT_STATUS"), "COMMIT_STATUS", "PENDING"):
             break
@@ -448,4 +461,94 @@ async def writeback_reaches_pending_commit(dut):
     model = run_model(bench, nr_carriers(bench, strobes), [(bench.k0, config)], lut)
     compared = compare_dac(recording, model, bench.strobe0, label="after the second commit")
     log(f"{compared} DAC pairs equal to the model with bank 0 on air")
+    await bench.finish()
+
+
+# An owned chain and a LUT bank that was never imported (review case RV-6)
+
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def adaptation_start_on_invalid_bank_refused(dut):
+    """Adaptation enabled in bypass with LUT bank 0 never imported is refused, and bank 1 goes on air."""
+    await bypass_case(dut, import_bank0=False)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def owned_bank_after_bypass_cleared(dut):
+    """Adaptation enabled in bypass on imported bank 0, then bypass cleared with bank 1 named."""
+    await bypass_case(dut, import_bank0=True)
+
+
+async def bypass_case(dut, import_bank0):
+    from dfe_env import Stream
+    from tb_top_cfr import import_pulse
+
+    bench = AdaptBench(dut, seed=65)
+    dfe = bench.dfe
+    await dfe.start()
+    await bench.loop.start(bench.harness)
+    log = dut._log.info
+    regs = bench.regs
+
+    # Bank 1 holds the identity. Bank 0 is either never imported or the identity as well.
+    await import_pulse(dfe, 0, 1, bench.pulse)
+    await dfe.import_lut(0, 1, start_lut()[1])
+    if import_bank0:
+        await dfe.write("CH_DPD_CTRL", regs["CH_DPD_CTRL"].encode(bypass=1, lut_bank=1), 0)
+        await dfe.commit()
+        await dfe.import_lut(0, 0, start_lut()[0])
+    await bench.write_observation()
+    slots = case.carriers(bench.seed)
+    bench.streams[0] = [Stream(index, slots[index], np.zeros(PLAYER_SAMPLES, dtype=np.int64)) for index in range(2)]
+    await dfe.load_streams(bench.streams[0])
+
+    # Commit 1: chain on, predistorter bypassed, LUT bank 0, adaptation on (no job is ever due)
+    first = case.config(lut_bank=0, bypass=True)
+    await dfe.write_chain(0, first)
+    await bench.write_adapt(0, enable=True)
+    await bench.harness.start_players([s.port for s in bench.streams[0]], repeat=True)
+    entries = []
+    if import_bank0:
+        bench.k0 = await dfe.commit()
+        entries.append((bench.k0, first))
+        await bench.harness.wait_cycles(4000)
+    else:
+        error, access = await dfe.commit_write()
+        word = await dfe.read("COMMIT_STATUS")
+        status = {name: bench.field(word, "COMMIT_STATUS", name) for name in ("REASON", "CHAIN", "PENDING")}
+        log(f"commit 1 written in cycle {access}: pslverr {int(error)}, COMMIT_STATUS {status}")
+        expect(error, "adaptation started on LUT bank 0, which was never imported")
+        expect(status == {"REASON": 3, "CHAIN": 0, "PENDING": 0}, f"COMMIT_STATUS {status} after the refusal")
+
+    # Commit 2: bypass cleared and the valid bank 1 named, with adaptation still on in the shadow
+    second = case.config(lut_bank=1, bypass=False)
+    await dfe.write_chain(0, second)
+    error, access = await dfe.commit_write()
+    expect(not error, "commit 2 refused")
+    stamp = dfe.expected_stamp(access)
+    dfe.last_stamp = stamp
+    entries.append((stamp, second))
+    if not import_bank0:
+        bench.k0 = stamp
+    await bench.harness.wait_cycles(3 * 240)
+    if not import_bank0:
+        bench.strobe0 = dfe.first_accept(bench.streams[0][0].port) - 3 * bench.k0
+    else:
+        bench.strobe0 = dfe.first_accept(bench.streams[0][0].port) - 3 * entries[0][0]
+    status = await bench.status()
+    lut_valid = bench.field(await dfe.read("BANK_VALID"), "BANK_VALID", "LUT")
+    log(f"commit 2 at strobe {stamp}; CH_ADAPT_STATUS {status}; BANK_VALID.LUT {lut_valid:#x}")
+    owned = 0 if import_bank0 else 1
+    expect(status["active_bank"] == owned and status["good_bank"] == owned,
+           f"active bank {status['active_bank']} and last good bank {status['good_bank']}, expected {owned}")
+    expect(lut_valid >> owned & 1, f"the manager drives LUT bank {owned}, which BANK_VALID.LUT {lut_valid:#x} "
+           f"shows invalid")
+
+    # The manager's bank holds the identity, so the DAC output is the model's with it on air
+    await bench.harness.wait_cycles(LATENCY + 64)
+    entry = await bench.capture_log()
+    recording = bench.recording(entry)
+    strobes = (recording.first_cycle + len(recording.valid) - bench.strobe0 - LATENCY) // 3 + MODEL_MARGIN_STROBES
+    model = run_model(bench, nr_carriers(bench, strobes), entries, start_lut())
+    compared = compare_dac(recording, model, bench.strobe0, label="after commit 2")
+    log(f"{compared} DAC pairs equal to the model with LUT bank {owned} on air")
     await bench.finish()

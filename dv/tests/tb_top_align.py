@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 
 from dfe_env import DfeTestError, expect
-from mtp_model import align
+from mtp_model import align, identity_lut
 from mtp_model import capture as capmodel
 from mtp_model import loopback as lbmodel
 from tb_capture import (HOST_BASE, REF_TAP_LATENCY, CaptureBench, CaptureRun, Loopback, check_export_share,
@@ -84,7 +84,15 @@ async def align_job_under_load(dut, window, export_budget, rounds, symbols, seed
                                     loop=Loopback(delay=21, gain=complex(14000, -5000)), symbols=symbols)
     marker = bench.marker_stamp(k0)
 
-    # Adaptation of chain 0, jobs on request only
+    # Adaptation of chain 0, jobs on request only. It starts only on a valid LUT bank, so the
+    # chain names an imported bank 1 in bypass. The export share check is sensitive to where
+    # the exports fall in the regulator windows, so the import is padded to a whole number of
+    # windows and strobes and the exports keep the phase they had without it.
+    padded = bench.harness.cycle()
+    await bench.import_lut(0, 1, identity_lut()[1])
+    await bench.write("CH_DPD_CTRL", bench.regs["CH_DPD_CTRL"].encode(bypass=1, lut_bank=1), 0)
+    period = 3 * window
+    await bench.harness.wait_cycles(period - (bench.harness.cycle() - padded) % period)
     await bench.write("ADAPT_LAG_RANGE", LAG_RANGE)
     await bench.write("ADAPT_CONF_THRESHOLD", CONF_THRESHOLD)
     await bench.write("CH_ADAPT_ORDER", 1, 0)

@@ -8,7 +8,7 @@ from axi_memory import RESP_DECERR
 from cases import adapt_two_carrier as adapt_case
 from cases import cfr_two_carrier as cfr_case
 from dfe_env import Dfe, DfeTestError, compare_dac, expect, schedule_from
-from mtp_model import LATENCY, CfrConfig, DpdConfig, align, coef, engine, random_lut
+from mtp_model import LATENCY, CfrConfig, DpdConfig, align, coef, engine, identity_lut, random_lut
 from mtp_model import capture as capmodel
 from mtp_model import export as expmodel
 from mtp_model.coef import End, Verdict, from_bits
@@ -281,7 +281,9 @@ async def power_ratio_reject(dut):
     await bench.write("CH_ADAPT_ORDER", adapt_case.order_word())
     await bench.write("CH_ADAPT_INTERVAL", adapt_case.INTERVAL_NEVER)
     await bench.write("CH_ADAPT_CTRL", regs["CH_ADAPT_CTRL"].encode(enable=1, mu=adapt_case.MU))
-    await bench.start_chain(0, chain_config(), symbols=2)
+    # Adaptation starts only on a valid LUT bank, so the chain names an imported bank 1 in bypass
+    await bench.import_lut(0, 1, identity_lut()[1])
+    await bench.start_chain(0, chain_config(dpd=DpdConfig(lut_bank=1)), symbols=2)
     await bench.harness.wait_cycles(LATENCY + 20)
 
     before = dict(valid=await bench.read("BANK_VALID"), status=await bench.read("CH_ADAPT_STATUS"),

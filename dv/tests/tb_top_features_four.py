@@ -5,6 +5,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge
 
 from dfe_env import Dfe, DfeTestError, expect
+from mtp_model import identity_lut
 from mtp_model.sched import PRESCALE, SchedInputs, SchedModel
 
 # Every capture fails screening (nothing is fed back, so every sample is dropped), which
@@ -144,6 +145,10 @@ async def per_chain_intervals_round_robin(dut):
     log = dut._log.info
     probe = SchedProbe(dut, chains)
 
+    # Adaptation starts only on a valid LUT bank, so each chain names an imported bank 1 in bypass
+    for chain in range(chains):
+        await dfe.import_lut(chain, 1, identity_lut()[1])
+        await dfe.write("CH_DPD_CTRL", regs["CH_DPD_CTRL"].encode(bypass=1, lut_bank=1), chain)
     for chain, interval in enumerate(INTERVALS):
         await dfe.write("CH_ADAPT_ORDER", ORDER_ONE, chain)
         await dfe.write("CH_ADAPT_INTERVAL", interval, chain)

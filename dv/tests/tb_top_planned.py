@@ -1,4 +1,4 @@
-"""Closed-loop review cases on the one-chain build: delay step, noisy judging, commit marker, capture length."""
+"""Closed-loop review cases: delay step, noisy judging, commit marker, capture length and late aborts."""
 
 from dataclasses import dataclass, field
 from dataclasses import replace as copy_of
@@ -18,6 +18,7 @@ from tb_top_adapt_corners import (
     check_baseline,
     check_end,
     clear_irq,
+    first_update,
     nr_carriers,
     run_model,
 )
@@ -25,6 +26,7 @@ from tb_top_adapt_env import MODEL_MARGIN_STROBES, AdaptBench, start_lut
 from tb_top_adapt_four import export_once
 from tb_top_adapt_model import RecordingLoop, check_alignment, check_nmse, feedback_sample_words, unpack_job, unpack_result
 from tb_top_align import ram_word
+from tb_top_features import CMD_CAP_CHAIN, CMD_CAP_START, CMD_WIDTH, unit
 
 STATUS_POLL_CLOCKS = 96
 MAX_JOB_CLOCKS = 900_000
@@ -840,4 +842,323 @@ async def capture_length_change_during_solve(dut):
         log(f"{label}: {job.samples} samples in slot {job.slot} from clock {window}; lag {expected.lag}, "
             f"{expected.count} terms, {len(job.streams)} streams equal to the model")
     expect(len(probe.jobs[solving - 1].streams) >= 1, f"job {solving} streamed nothing, so no Gram input was compared")
+    await bench.finish()
+
+
+# 5. Aborts that come just before the manager takes the job
+
+# A capture ends at the earliest 1 + N/2 + 16 clocks after its start. The late commit lands
+# 300 clocks before that, so its marker reaches the reference tap after the window has closed.
+CAPTURE_PAIRS = 1024
+CAPTURE_END_CLOCKS = 1 + CAPTURE_PAIRS + 16
+COMMIT_BEFORE_END = 300
+ABORT_CLOCKS = 1200
+LATE_GAIN = 7000
+PIN_FAULT_AT = 400
+PIN_FAULT_CLOCKS = 32
+CLEAR_AFTER = 8
+EVENT_POLL_CLOCKS = 16
+
+
+class JobEvents:
+    """Scheduler capture starts, transmit changes, and the manager's job takes, job ends and LUT writes, by clock."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cfg = unit(dut, "u_cfg")
+        self.manager = unit(dut, "u_coef")
+        expect(len(self.cfg.cmd) == CMD_WIDTH, f"cmd is {len(self.cfg.cmd)} bits, mtp_cmd_t {CMD_WIDTH}")
+        self.starts = []
+        self.tx_changes = []
+        self.taken = []
+        self.ends = []
+        self.lut_writes = []
+        self.task = cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        cfg = self.cfg
+        manager = self.manager
+        while True:
+            await FallingEdge(self.dut.clk)
+            cycle = int(self.dut.tb_cycle.value)
+            word = int(cfg.cmd.value)
+            if word >> CMD_CAP_START & 1:
+                self.starts.append((cycle, word >> CMD_CAP_CHAIN & 3))
+            change = int(cfg.tx_change.value)
+            if change:
+                self.tx_changes.append((cycle, change))
+            if int(manager.job_valid.value) and int(manager.job_ready.value):
+                self.taken.append(cycle)
+            if int(manager.job_end_valid.value):
+                self.ends.append((cycle, int(manager.job_end_chain.value)))
+            if int(manager.lut_wr_valid.value) and int(manager.lut_wr_ready.value):
+                self.lut_writes.append(cycle)
+
+    async def capture_start(self, bench, chain, since, max_clocks=MAX_JOB_CLOCKS):
+        """Clock of the chain's first scheduled capture start from the clock since."""
+        waited = 0
+        while True:
+            found = [cycle for cycle, started in self.starts if started == chain and cycle >= since]
+            if found:
+                return found[0]
+            expect(waited < max_clocks, f"no capture of chain {chain} started within {max_clocks} clocks")
+            await bench.harness.wait_cycles(2)
+            waited += 2
+
+    async def take_after(self, bench, since, discards=None, max_clocks=MAX_JOB_CLOCKS):
+        """Clock of the first job take from the clock since, polling CAP_STATUS.DISCARD on the way."""
+        waited = 0
+        while True:
+            found = [cycle for cycle in self.taken if cycle >= since]
+            if found:
+                return found[0]
+            if discards is not None:
+                discards.append(bench.field(await bench.dfe.read("CAP_STATUS"), "CAP_STATUS", "DISCARD"))
+            expect(waited < max_clocks, f"no job was taken within {max_clocks} clocks")
+            await bench.harness.wait_cycles(EVENT_POLL_CLOCKS)
+            waited += EVENT_POLL_CLOCKS
+
+    def change_after(self, since, mask=None):
+        """Clock and chain mask of the first transmit change from the clock since."""
+        for cycle, value in self.tx_changes:
+            if cycle >= since and (mask is None or value & mask):
+                return cycle, value
+        return None, None
+
+    def end_after(self, since, chain):
+        ends = [cycle for cycle, ended in self.ends if cycle >= since and ended == chain]
+        return ends[0] if ends else None
+
+
+async def check_abort(bench, replay, result, before, label, chain=0):
+    """An abort with no reject, no JOB_REJECT interrupt, no trial and no baseline, against the model."""
+    after = await bench.counts(chain)
+    status = await bench.status(chain)
+    irq = await bench.irq_raw()
+    bench.dut._log.info(f"{label}: counts {before} -> {after}; status {status}; IRQ_RAW {irq:#x}")
+    expect(result.end == End.ABORT, f"{label}: job ended {result}, expected ABORT")
+    expect(after["rejects"] == before["rejects"] and after["aborts"] == before["aborts"] + 1,
+           f"{label}: counts {before} -> {after}, expected one more abort and no reject")
+    expect(after["jobs"] == before["jobs"] + 1 and after["updates"] == before["updates"],
+           f"{label}: counts {before} -> {after}, expected one job and no update")
+    expect(not bench.field(irq, "IRQ_RAW", "JOB_REJECT") and bench.field(irq, "IRQ_RAW", "JOB_DONE"),
+           f"{label}: IRQ_RAW {irq:#x}, expected JOB_DONE without JOB_REJECT")
+    state = replay.state
+    want = dict(frozen=int(state.frozen), baseline=0, trial=0, active_bank=state.active_bank,
+                good_bank=state.good_bank, rejects=state.rejects)
+    wrong = [f"{name} {status[name]} (model {value})" for name, value in want.items() if status[name] != value]
+    expect(not wrong, f"{label}: CH_ADAPT_STATUS differs from the model: " + ", ".join(wrong))
+    expect(not bench.field(irq, "IRQ_RAW", "FREEZE") >> chain & 1, f"{label}: FREEZE raised, IRQ_RAW {irq:#x}")
+    return after, status
+
+
+async def measured_afresh(bench, replay, log, first_number):
+    """The job after an abort measures with no baseline, and the one after it ends as the model judges."""
+    result = await bench.job()
+    label = f"job {first_number}"
+    log(f"{label}: {result}")
+    expected = replay.measured(result.nmse)
+    expect(expected == (End.MEASURE, Cause.NONE), f"{label}: the model gives {expected[0].name} after the abort")
+    check_end(result, expected, label)
+    expect(result.status["baseline"] == 0, f"{label}: a baseline after the first measurement: {result.status}")
+    label = f"job {first_number + 1}"
+    result = await bench.job()
+    log(f"{label}: {result}")
+    check_end(result, replay.measured(result.nmse), label)
+    check_baseline(replay, result, label)
+    await check_chain_state(bench, replay, f"after {label}")
+
+
+@cocotb.test(timeout_time=2500, timeout_unit="ms")
+async def commit_late_in_capture(dut):
+    """A gain commit in the last clocks of the capture, whose marker misses the window, aborts the job."""
+    bench = AdaptBench(dut, seed=76)
+    await bench.start()
+    log = dut._log.info
+    harness = bench.harness
+    replay = JudgeReplay()
+    await first_update(bench, replay, log)
+    status = await bench.status()
+    expect(status["trial"] == 1 and status["baseline"] == 1, f"no trial after the first update: {status}")
+    number = replay.state.jobs + 1
+    events = JobEvents(dut)
+    before = await bench.counts()
+    await clear_irq(bench, "JOB_REJECT")
+    await clear_irq(bench, "JOB_DONE")
+
+    # The new gain waits in the shadow, so only the commit write lands late in the capture
+    config = bench.config[0].with_carrier(0, gain=LATE_GAIN)
+    await bench.dfe.write_chain(0, config)
+    requested = harness.cycle()
+    await bench.request()
+    start = await events.capture_start(bench, 0, requested)
+    late = start + CAPTURE_END_CLOCKS - COMMIT_BEFORE_END
+    await harness.wait_cycles(max(late - harness.cycle(), 1))
+    error, access = await bench.dfe.commit_write()
+    expect(not error, "commit refused")
+    stamp = bench.dfe.expected_stamp(access)
+    bench.dfe.last_stamp = stamp
+    bench.config[0] = config
+    replay.model.tx_change(0)
+    discards = []
+    taken = await events.take_after(bench, start, discards)
+    outcome = await capture_outcome(bench)
+    result = await bench.wait_job()
+    end = events.end_after(taken, 0)
+    change, _ = events.change_after(start, 1)
+    tap = bench.strobe0 + REF_TAP_LATENCY + 3 * stamp
+    window_last = start + 1 + CAPTURE_PAIRS
+    log(f"job {number}: capture start {start}, commit access {access}, transmit change {change}, marker at the tap "
+        f"{tap} (window ends {window_last}), taken {taken}, ended {end}; last capture {outcome}, "
+        f"{sum(discards)} polls saw DISCARD; {result}")
+
+    # The stimulus: a commit after the start, before the take, whose marker misses the window
+    expect(change is not None and start < change < taken, f"the transmit change in clock {change} is not between "
+           f"the capture start {start} and the take {taken}")
+    expect(tap > window_last, f"the marker reaches the tap in clock {tap}, inside the window ending {window_last}")
+    expect(not any(discards) and outcome["done"] and not outcome["discard"],
+           f"the capture was discarded: {outcome}, {sum(discards)} polls saw DISCARD")
+    expect(taken - start < CAPTURE_END_CLOCKS + CAPTURE_PAIRS, f"the job was taken {taken - start} clocks after "
+           "its capture start, so the capture ran twice")
+
+    # An abort that ends soon after the take and writes no bank
+    replay.model.end(0, End.ABORT)
+    await check_abort(bench, replay, result, before, f"job {number}")
+    expect(end is not None and end - taken <= ABORT_CLOCKS, f"the job ended in clock {end}, taken in {taken}")
+    expect(result.cycles <= taken - start + ABORT_CLOCKS, f"ADAPT_CYCLES {result.cycles} for a job taken "
+           f"{taken - start} clocks after its capture start")
+    writes = [cycle for cycle in events.lut_writes if cycle >= start]
+    expect(not writes, f"{len(writes)} LUT writes from clock {writes[0] if writes else None} in the aborted job")
+    await measured_afresh(bench, replay, log, number + 1)
+    await bench.finish()
+
+
+@cocotb.test(timeout_time=2500, timeout_unit="ms")
+async def pin_fault_cleared_before_take(dut):
+    """A PA pin fault during the capture, cleared before the take, aborts the job and does not freeze the chain."""
+    bench = AdaptBench(dut, seed=78)
+    await bench.start()
+    log = dut._log.info
+    harness = bench.harness
+    dfe = bench.dfe
+    replay = JudgeReplay()
+    result = await bench.job()
+    log(f"job 1: {result}")
+    check_end(result, replay.measured(result.nmse), "job 1")
+
+    # Two capture rejects, so that one more would freeze the chain
+    for number in (2, 3):
+        bench.loop.add_episode("flat", bench.loop.clock, IMPAIRED_CLOCKS, 0.0)
+        result = await bench.job()
+        bench.loop.episodes.clear()
+        log(f"job {number}: {result}")
+        check_end(result, replay.rejected(Cause.CAPTURE), f"job {number}")
+    status, before = await check_chain_state(bench, replay, "after two capture rejects")
+    expect(status["rejects"] == 2 and not status["frozen"], f"not two rejects short of a freeze: {status}")
+    events = JobEvents(dut)
+    for name in ("JOB_REJECT", "JOB_DONE", "FREEZE", "PA_FAULT"):
+        await clear_irq(bench, name)
+
+    # Pin fault in the window, cleared well before the capture ends
+    requested = harness.cycle()
+    await bench.request()
+    start = await events.capture_start(bench, 0, requested)
+    await harness.wait_cycles(max(start + PIN_FAULT_AT - harness.cycle(), 1))
+    dut.pa_fault.value = 1
+    raised = harness.cycle()
+    await harness.wait_cycles(PIN_FAULT_CLOCKS)
+    latched = await dfe.read("PA_STATUS")
+    dut.pa_fault.value = 0
+    await harness.wait_cycles(CLEAR_AFTER)
+    await dfe.write("PA_CLEAR", bench.regs["PA_CLEAR"].encode(clear=1))
+    cleared = await dfe.read("PA_STATUS")
+    cleared_at = harness.cycle()
+    replay.model.pa_fault(0)
+    taken = await events.take_after(bench, start)
+    outcome = await capture_outcome(bench)
+    result = await bench.wait_job()
+    end = events.end_after(taken, 0)
+    log(f"job 4: capture start {start}, pin high from {raised} for {PIN_FAULT_CLOCKS} clocks, PA_STATUS {latched:#x} "
+        f"then {cleared:#x} in clock {cleared_at}, taken {taken}, ended {end}; last capture {outcome}; {result}")
+    expect(bench.field(latched, "PA_STATUS", "FAULT") & 1 and bench.field(latched, "PA_STATUS", "PIN") & 1,
+           f"the pin fault did not latch: PA_STATUS {latched:#x}")
+    expect(not bench.field(cleared, "PA_STATUS", "FAULT") & 1, f"PA_CLEAR left PA_STATUS {cleared:#x}")
+    expect(start < raised and cleared_at < taken, f"the fault from clock {raised} to its clear in {cleared_at} is not "
+           f"between the capture start {start} and the take {taken}")
+
+    # An abort that keeps the two rejects and writes no bank
+    replay.model.end(0, End.ABORT)
+    after, status = await check_abort(bench, replay, result, before, "job 4")
+    expect(status["rejects"] == 2 and not status["frozen"], f"the abort changed the reject count: {status}")
+    expect(end is not None and end - taken <= ABORT_CLOCKS, f"the job ended in clock {end}, taken in {taken}")
+    writes = [cycle for cycle in events.lut_writes if cycle >= start]
+    expect(not writes, f"{len(writes)} LUT writes in the aborted job")
+    await measured_afresh(bench, replay, log, 5)
+    await bench.finish()
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def commit_while_job_queued(dut):
+    """A gain commit of chain 1 while its captured job waits behind a job of chain 0 aborts it."""
+    bench = AdaptBench(dut, seed=77)
+    expect(bench.dfe.chains >= 2, "a job queues behind another chain's only, so the case needs two chains")
+    await bench.start(chains=(0, 1))
+    log = dut._log.info
+    harness = bench.harness
+    dfe = bench.dfe
+    replays = {0: JudgeReplay(), 1: JudgeReplay()}
+    events = JobEvents(dut)
+    before = {chain: await bench.counts(chain) for chain in (0, 1)}
+    await clear_irq(bench, "JOB_REJECT")
+    config = bench.config[1].with_carrier(0, gain=LATE_GAIN)
+    await dfe.write_chain(1, config)
+
+    # Chain 0 in the engine, chain 1 captured and queued
+    requested = harness.cycle()
+    await bench.request(0)
+    first = await events.capture_start(bench, 0, requested)
+    await bench.request(1)
+    second = await events.capture_start(bench, 1, first)
+    waited = 0
+    while True:
+        word = await dfe.read("ADAPT_STATUS")
+        queued = bench.field(word, "ADAPT_STATUS", "QUEUED")
+        if queued and bench.field(word, "ADAPT_STATUS", "BUSY"):
+            break
+        expect(waited < MAX_JOB_CLOCKS, f"chain 1's job never queued (ADAPT_STATUS {word:#x})")
+        await harness.wait_cycles(EVENT_POLL_CLOCKS)
+        waited += EVENT_POLL_CLOCKS
+    expect(bench.field(word, "ADAPT_STATUS", "CHAIN") == 0, f"the running job is not chain 0's: {word:#x}")
+    error, access = await dfe.commit_write()
+    expect(not error, "commit refused")
+    still = await dfe.read("ADAPT_STATUS")
+    dfe.last_stamp = dfe.expected_stamp(access)
+    bench.config[1] = config
+    replays[1].model.tx_change(0)
+
+    result = await bench.wait_job(0)
+    log(f"chain 0: {result}")
+    ended = await bench.wait_job(1)
+    change, mask = events.change_after(first)
+    took = [cycle for cycle in events.taken if cycle >= first]
+    chain_ends = [(cycle, chain) for cycle, chain in events.ends if cycle >= first]
+    end = events.end_after(first, 1)
+    log(f"captures from {first} (chain 0) and {second} (chain 1); queued with ADAPT_STATUS {word:#x}, commit access "
+        f"{access}, then {still:#x}; transmit change {change} mask {mask:#b}; takes {took}; ends {chain_ends}; "
+        f"chain 1: {ended}")
+
+    # Only chain 1 changed, while its job waited
+    expect(mask == 0b10, f"transmit change mask {mask}, expected chain 1 only")
+    expect(bench.field(still, "ADAPT_STATUS", "QUEUED") and bench.field(still, "ADAPT_STATUS", "CHAIN") == 0,
+           f"chain 1's job was no longer queued after the commit: {still:#x}")
+    expect(len(took) == 2 and took[0] < second < change < took[1], f"takes {took}, capture of chain 1 from "
+           f"{second}, transmit change {change}")
+
+    # Chain 0 as the model judges it, chain 1 aborted without a bank write
+    check_end(result, replays[0].measured(result.nmse), "chain 0")
+    replays[1].model.end(0, End.ABORT)
+    await check_abort(bench, replays[1], ended, before[1], "chain 1", chain=1)
+    expect(end is not None and end - took[1] <= ABORT_CLOCKS, f"chain 1's job ended in clock {end}, taken in {took[1]}")
+    writes = [cycle for cycle in events.lut_writes if cycle >= change]
+    expect(not writes, f"{len(writes)} LUT writes after the commit")
     await bench.finish()

@@ -10,6 +10,9 @@ CASES = [
     "fully_dropped_capture_rejected",
     "layout_commit_marker_not_straddled",
     "writeback_reaches_pending_commit",
+    "writeback_same_clock_as_commit",
+    "adaptation_start_on_invalid_bank_refused",
+    "owned_bank_after_bypass_cleared",
 ]
 
 # Known issues, each with its reason; these run on their own and are expected to fail
