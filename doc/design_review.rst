@@ -418,3 +418,74 @@ floating-point vectors and 2,000,000 Gram clocks against release 1.0) with no di
      - low
      - None in the RTL. The Judging section states the legal values and what others do.
      - none, because no test writes an illegal value (listed in the known issues)
+
+Review before release 1.1
+-------------------------
+
+Before release 1.1 two reviewers who had not written the RTL read it against the
+specification for lost or corrupt data and for hangs only, each in their own areas. The first
+read the capture memory and its arbiter, the capture writers, the AXI manager, the scheduler
+and the manager's job control in full. The second read the commit and bank modules of the
+register file, the CFR pulse store and generators, the predistorter's bank logic, the LUT write
+merge, the judge and the coefficient store. Neither found a hang. Each finding below was shown
+in simulation before it was fixed, and each new test fails on the RTL before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - finding
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RV-4
+     - A carrier-gain commit came 338 clocks before the end of a job's capture. Its marker
+       passed the reference tap after the window, so the capture was kept, and the manager,
+       which looked at the abort causes only from the clock it took the job, ended it with
+       EndMeasure. A reading under the old configuration became the chain's first
+       measurement (the failing case of DR-4). A commit while the job waited in the queue, a
+       PA fault cleared by software before the take (whose zero capture then counted as a
+       reject) and adaptation switched off and on again went unseen the same way.
+     - medium
+     - The scheduler flags its capture and its queued job for a transmit change, a latched PA
+       fault or a cleared adaptation enable of the chain from the capture start or its last
+       discard, and the manager aborts a flagged job when it takes it (Configuration unit,
+       section Job scheduler, and Adaptation, section Aborts).
+     - coef unit tests ``tx_change_before_accept``, ``tx_change_while_queued``,
+       ``pa_fault_cleared_before_accept`` and ``enable_toggled_before_accept``, cfg unit tests
+       ``abort_flag_causes`` and ``abort_flag_discard_and_software``, top-level
+       ``commit_late_in_capture``, ``pin_fault_cleared_before_take`` and
+       ``commit_while_job_queued``
+   * - RV-5
+     - A scheduled start in the access cycle of a CAP_START write made the observation path
+       ignore the software start in the next clock, and it broke the rule that the command
+       pulses are one clock apart.
+     - low
+     - The scheduler decides nothing while a CAP_START write is on the bus. A start that the
+       scheduler made before the write is still ignored (listed in the known issues).
+     - cfg unit test ``cap_start_write_meets_schedule``
+   * - RV-6
+     - A commit whose access cycle fell in the clock of the manager's LUT bank write-back
+       (one clock after the marker of a commit that clears adaptation) copied the shadow
+       before the write-back reached it, and the take won over the write-back in the pending
+       struct. The bank that the shadow named went on air instead of the last good bank, and
+       a re-enable in that commit would have adopted it as the last good bank.
+     - medium
+     - The commit check and the pending struct see the shadow with that clock's write-back
+       applied, and the write-back wins over a take (Configuration unit, section Coefficient
+       manager and LUT banks).
+     - cfg unit test ``writeback_around_commit_access``, top-level
+       ``writeback_same_clock_as_commit``, assertion ``a_pending_takes_writeback``
+   * - RV-7
+     - With only LUT bank 1 imported, a commit that enabled chain 0 in bypass with LUT_BANK 0
+       and adaptation on was accepted, and the manager took the never-imported bank 0 as its
+       active and last good bank. A later commit that cleared bypass was accepted too, and
+       bank 0's unknown contents went on air.
+     - high
+     - A commit that starts adaptation of a chain is refused with REASON 3 while its LUT_BANK
+       is invalid, whatever its bypass (Configuration unit, section Commit). A chain that
+       already adapts only ever owns valid banks, so clearing its bypass needs no check.
+     - cfg unit test ``adaptation_start_needs_valid_bank``, top-level
+       ``adaptation_start_on_invalid_bank_refused`` and ``owned_bank_after_bypass_cleared``,
+       assertion ``a_owned_bank_valid``

@@ -364,3 +364,25 @@ These were found while building and testing the units. None of them makes a test
        the top level. ``make gl-sim`` does not report a width or pin mismatch between a
        netlist and an RTL stand-in. The Icarus cell models print a warning on an edge-sensitive path of the SEQ cells, whose timing
        the reset check ignores.
+   * - software capture beside the scheduler
+     - A CAP_START written while adaptation is enabled is ignored without an error when a
+       scheduled capture started after software last read CAP_STATUS.BUSY, and CAP_STATUS
+       shows the scheduled capture like the software one. Software must disable adaptation
+       before its own captures. Software can also release a slot that the manager holds,
+       because the capture memory only tracks that a slot is held, and a later capture may
+       then overwrite words that alignment still reads, so software must release only its own
+       slots.
+   * - aborts before the take
+     - The scheduler's abort flag errs towards aborting. A cause after the capture start
+       whose marker passes the reference tap before the window (a long settle time) aborts a
+       clean capture, which never counts as a reject. The new top-level cases allow an abort
+       up to 1,200 clocks after the take, although the design ends it 2 clocks after, and in
+       each of them the job after the abort measured again, so no baseline formed there. The
+       cases ran on one seed each. The decode of a CAP_START write from the APB bus into the
+       scheduler's start is a new path that ``make timing`` has not been run on.
+   * - export share beside an alignment job
+     - ``align_job_under_full_load`` counts the words moved on the AXI write channel, which
+       differ from the arbiter's grants by up to four at a window edge. With a LUT import of
+       its plain length before the job, one window read 66 words against a budget of 64, on
+       the RTL before and after the changes for release 1.1 alike, so the import is padded to
+       a multiple of three windows and the largest deviation is now one word.
