@@ -23,13 +23,11 @@ AXI4.
                                   ADAPT (basis, Gram, Cholesky) --> COEF (judge, damp, LUT)
 ```
 
-This is release 1.0 of the block (`CHANGELOG.md`) with the changes since: a fine delay
-search that minimizes the NMSE, a judge that allows for the scatter of the NMSE from capture to
-capture, one shared rounding stage for the floating-point units, a Gram lane module, a
-faster CI run and a faster `make synth`. Every unit runs at the top level, and the carrier-to-DAC latency is 688 clocks
-in every mode the tests run. `doc/known_issues.rst` lists what is not built, not measured or
-not met, with the reason for each. Many modules are in no passing layout yet, and the
-gate-level checks ran unit by unit (`doc/implementation.rst`).
+This is release 1.1 of the block (`CHANGELOG.md`). Every unit runs at the top level, and the
+carrier-to-DAC latency is 688 clocks in every mode the tests run. `doc/known_issues.rst` lists
+what is not measured or not met, with the reason for each. The release sign-off is not
+complete: several modules are in no passing layout, and the gate-level checks ran unit by unit
+(`doc/implementation.rst`).
 
 ## Features
 
