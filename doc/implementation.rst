@@ -523,7 +523,7 @@ The ``align_power`` layout holds the power and score search of time alignment
 score comparison (``mtp_align_ctrl`` and ``mtp_align_score``, wired as in the unit). The
 ``align_control`` top has 3,012 port bits, more pin places than the die of 40% utilization
 has, so its core is made larger (22%). The run times of ``cap`` and ``duc_fir`` include their
-stages up to global routing, which ran in an earlier session on the same RTL.
+stages up to global routing, which ran earlier on the same RTL.
 
 The ``top_logic`` layout holds the top level's own logic in a wrapper: the reset synchronizer,
 the reset tree with the four-chain parameters (8 unit leaves, 6 leaves per chain) and the
@@ -545,7 +545,7 @@ those 20 at the macro write pins of ``cap`` (6.9 ps left at BC).
 Layouts that have not passed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These layouts had two sessions of work, some of them only up to synthesis, and are listed
+These layouts had two rounds of work, some of them only up to synthesis, and are listed
 with their best figures. Their
 cell counts and areas come from the flow's own synthesis (stage 1), before placement and
 buffering, and ``make pnr-synth-report`` prints them, except for ``cfr_parts``, whose figures are
@@ -652,7 +652,7 @@ Each module of the one-chain build that no passing layout holds is listed with i
 Reduced sizes were sized with the flow's synthesis alone: a ``Generators`` parameter of the CFR
 stage gives 35,581 cells at one generator, because the peak engine of every stage is about
 20,000 cells, and a ``Lanes`` parameter of the DPD branch gives 33,274 cells at one lane, because
-the two LUT banks in flops are about 16,300 cells. Neither layout fitted in the session, so
+the two LUT banks in flops are about 16,300 cells. Neither layout was run, so
 neither parameter was added. The flow's hierarchical mode (``BLOCKS``) would harden a repeated
 module as a macro inside its parent's layout, but slang keeps every parameter of a blackboxed
 instance, which OpenSTA refuses (STA-0171), and the flow reads a block's timing only at one

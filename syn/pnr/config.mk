@@ -88,6 +88,19 @@ ifeq ($(UNIT),fp_i2f)
   export HOLD_SLACK_MARGIN = 10
 endif
 
+# Five write-data pins of a pulse-store macro are fed from the store_wr input port
+# through one buffer. The repair after global routing left them a few picoseconds,
+# and the final extraction took those at BC, so the repair aims for 20 ps as in cap.
+ifeq ($(UNIT),cfr_parts)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
+# The same holds for the read address of a coefficient store macro, fed from the
+# coef_rd_chain input port, which missed hold at BC by 2.1 ps with no margin.
+ifeq ($(UNIT),coef)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # The NCO quarter-wave tables (256 x 17) and the rsqrt seed table of the solver
 # (256 x 34) are constant ROMs that map to logic. The RAM size check of the
 # flow's synthesis counts them too, so we raise its limit where they occur.
