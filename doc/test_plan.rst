@@ -22,7 +22,11 @@ Unit tests
    * - ``dv/units/cfg``
      - reset values and access types against the header, unmapped addresses, commit snapshot
        (DR-3), commit timing, import acceptance and bank validity (DR-2, R2-5), commands,
-       counters and interrupts, reset in traffic, both builds
+       counters and interrupts, reset in traffic, both builds; the scheduler's abort flag set
+       by each cause during a capture and while queued and cleared by the next start (RV-4), a
+       CAP_START write beside a scheduled start (RV-5), the manager's write-back one clock
+       before, in and after a commit access (RV-6), adaptation started on an invalid bank
+       (RV-7)
    * - ``dv/units/duc``
      - mixed traffic with commits, full scale, reset in traffic, filter response against
        SciPy, NCO spurs, random configurations
@@ -68,7 +72,8 @@ Unit tests
        reject (R3-3), aborts in every pass, reset in a job, a job in the first cycle after reset;
        ``test_align_reset``: a job offered from the first cycle out of reset is refused there
        and taken in the second, after power-on and after a one-clock reset in a job, with the
-       result and stream equal to the model
+       result and stream equal to the model; ``test_align_corners``: a best phase of zero
+       energy in both fine passes, and an abort in every clock of a score comparison
    * - ``dv/units/fp``, ``dv/units/nmse``, ``dv/units/solve``
      - add, multiply, reciprocal square root and conversions against NumPy float32 with
        flush, special values and every corner class; the NMSE task against float64; the
@@ -83,7 +88,8 @@ Unit tests
      - judge cases and their one-ulp edges, damping and LUT entries bit-exact with a NumPy
        reference, bank swap and rollback, three rejects to freeze and unfreeze, aborts in
        every step, a commit change at acceptance, import and readback, reset in a job, random
-       jobs, a PA fault that clears a hold, and ``judge_sweep_chains``: the 286 chains of the judge sweep's CI subset, every
+       jobs, a PA fault that clears a hold, a transmit change, PA fault or enable toggle
+       before the take, flagged by the scheduler (RV-4), and ``judge_sweep_chains``: the 286 chains of the judge sweep's CI subset, every
        end against the unit's reference and the outcome rule applied to what the unit did;
        ``test_coef_judge_constants``: the 1 dB and 2 dB boundaries and the capture-length
        scale against a judge written from the specification, failed by a one-ulp change of
@@ -166,7 +172,9 @@ Top-level tests
        cause PIVOT, and three freeze the chain with the last good bank on air (DR-6); a fully
        dropped capture rejected and counted with no update; a job after a layout commit whose
        capture does not straddle the marker (DR-4); the last good bank written back into a
-       pending commit when adaptation is switched off (R3-5)
+       pending commit when adaptation is switched off (R3-5), also in the clock of a commit
+       access (RV-6); a commit that starts adaptation on a never-imported bank refused with
+       REASON 3, and the DAC output equal to the model after bypass is cleared (RV-7)
    * - ``dv/tests/test_top_adapt_model.py``
      - four chains: every adaptation capture compared word for word with the streams the
        harness played, with drop and saturation marks, and each job's alignment sums, NMSE
@@ -201,7 +209,10 @@ Top-level tests
        last good bank on air (DR-4); a capture length change while a job owns slot 1, with a
        software capture in its solve step taken at the old length, the Gram inputs and the
        export against the model, no scheduled capture while the length waits, and the next
-       job captured at 8,192 samples (DR-7)
+       job captured at 8,192 samples (DR-7); a carrier gain commit 300 clocks before the end
+       of a capture whose marker does not cross it, and a PA fault at the pin cleared before
+       the take, each ending the job as an abort with no reject (RV-4); on the four-chain
+       build, a commit of chain 1 while its job waits behind chain 0's (RV-4)
    * - ``dv/tests/test_top_judge.py``
      - one chain at 30 dB feedback SNR with ADAPT_JUDGE_SCATTER at 0.2: trials of an unchanged
        bank, banks 0.5, 1.5, 2 and 4 dB worse (2 dB also with sparse dropped samples) and a
