@@ -379,7 +379,9 @@ These were found while building and testing the units. None of them makes a test
        up to 1,200 clocks after the take, although the design ends it 2 clocks after, and in
        each of them the job after the abort measured again, so no baseline formed there. The
        cases ran on one seed each. The decode of a CAP_START write from the APB bus into the
-       scheduler's start is a new path that ``make timing`` has not been run on.
+       scheduler's start is a new path from the input ports, which ``make timing`` does not
+       time. After the change ``make timing`` gives 1,659.5 ps for the register file and
+       1,473.3 ps for the manager, register to register.
    * - export share beside an alignment job
      - ``align_job_under_full_load`` counts the words moved on the AXI write channel, which
        differ from the arbiter's grants by up to four at a window edge. With a LUT import of
