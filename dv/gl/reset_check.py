@@ -41,6 +41,12 @@ CONTROLS = {
 }
 
 
+# A unit's control output that only a part held unknown can drive may be left out of the
+# top-level run. Each entry maps (unit, output) to (part, reason), applies only while that
+# part is held unknown, and is printed with its reason.
+UNIT_EXCLUSIONS = {}
+
+
 def top_ports(netlists, top):
     """Direction and width of each port of top, from the netlist's own declarations."""
     ports = {}
@@ -95,6 +101,59 @@ def macro_paths(instances, top):
     return sorted(paths)
 
 
+def module_ports(netlists, names):
+    """Direction of each port of the named modules, in one pass over the netlist."""
+    ports = {}
+    current = None
+    for netlist in netlists:
+        with open(netlist) as handle:
+            for line in handle:
+                match = MODULE.match(line)
+                if match:
+                    current = ports.setdefault(match.group(1), {}) if match.group(1) in names else None
+                elif current is not None:
+                    match = PORT.match(line)
+                    if match:
+                        current[match.group(3)] = match.group(1)
+    return ports
+
+
+def unit_instances(instances, top):
+    """Hierarchical names of the units below the top that have their own control list."""
+    found = []
+    pending = [("u_dut", top)]
+    while pending:
+        path, module = pending.pop()
+        for kind, name in instances.get(module, []):
+            child = f"{path}.{name} " if name.startswith("\\") else f"{path}.{name}"
+            if kind in CONTROLS:
+                found.append((child, kind))
+            if kind in instances and kind not in MACROS:
+                pending.append((child, kind))
+    return sorted(found)
+
+
+def unit_controls(netlists, instances, top, unknown_parts):
+    """The control outputs of every unit instance below the top, as hierarchical names.
+
+    Returns the names to watch and the exclusions that apply, each with its reason.
+    """
+    units = unit_instances(instances, top)
+    ports = module_ports(netlists, {kind for _, kind in units})
+    watched, excluded = [], []
+    for path, kind in units:
+        missing = [name for name in CONTROLS[kind] if ports.get(kind, {}).get(name) != "output"]
+        if missing:
+            sys.exit(f"control outputs of {kind} not in the netlist: {', '.join(missing)}")
+        for name in CONTROLS[kind]:
+            part, reason = UNIT_EXCLUSIONS.get((kind, name), (None, None))
+            if part is not None and part in unknown_parts:
+                excluded.append((f"{path}.{name}", part, reason))
+            else:
+                watched.append(f"{path}.{name}")
+    return watched, excluded
+
+
 def hold_unknown(netlist, copy, types):
     """Copy of a logic netlist in which every part of the given types drives unknown outputs.
 
@@ -130,6 +189,11 @@ def hold_unknown(netlist, copy, types):
     return replaced
 
 
+def display_name(path):
+    """A hierarchical name without the escapes, as it is printed."""
+    return path.replace(chr(92), "").replace(" ", "").removeprefix("u_dut.")
+
+
 def testbench(top, ports, controls, macros, reset_clocks, run_clocks):
     lines = ["module mtp_gl_reset_tb;", "  logic clk = 1'b0;", "  logic rst_n = 1'b0;"]
     for name, (direction, width) in ports.items():
@@ -139,15 +203,18 @@ def testbench(top, ports, controls, macros, reset_clocks, run_clocks):
         init = " = '0" if direction == "input" else ""
         lines.append(" ".join(part for part in ("  " + kind, width, name) if part) + init + ";")
     lines.append("  int errors = 0;")
+    lines.append(f"  int unknown[{len(controls)}];")
     lines.append(f"  {top} u_dut (")
     lines.append(",\n".join(f"      .{name}({name})" for name in ports))
     lines.append("  );")
     lines.append("  always #1356 clk = ~clk;")
     lines.append("  task automatic check(input int cycle);")
-    for name in controls:
+    for index, name in enumerate(controls):
+        label = display_name(name)
         lines.append(f"    if ($isunknown({name})) begin")
-        lines.append(f"      if (errors < 40) $display(\"cycle %0d: {name} = %b\", cycle, {name});")
+        lines.append(f"      if (errors < 40) $display(\"cycle %0d: {label} = %b\", cycle, {name});")
         lines.append("      errors++;")
+        lines.append(f"      unknown[{index}]++;")
         lines.append("    end")
     lines.append("  endtask")
 
@@ -181,6 +248,10 @@ def testbench(top, ports, controls, macros, reset_clocks, run_clocks):
     lines.append("    rst_n = 1'b1;")
     lines.append(f"    for (int cycle = 1; cycle <= {run_clocks}; cycle++) @(negedge clk) check(cycle);")
     lines.append("    #1;")
+    for index, name in enumerate(controls):
+        lines.append(f"    if (unknown[{index}] > 0) $display(\"unknown in %0d samples: {display_name(name)}\", "
+                     f"unknown[{index}]);")
+    lines.append(f"    $display(\"{len(controls)} control outputs watched\");")
     lines.append(f"    $display(\"{len(macros)} macros, %0d samples with a possible write of unknown enable or address\", "
                  "macro_errors);")
     lines.append("    if (errors == 0 && macro_errors == 0) $display(\"RESET_CHECK passed\");")
@@ -247,8 +318,15 @@ def main():
                     pending.append(kind)
         print(f"{sum(counts.get(name, 0) for name in replaced)} part instances held unknown")
     macros = macro_paths(instances, args.top)
+
+    # Each unit below the top also has its own control outputs watched
+    watched, excluded = unit_controls(netlists, instances, args.top, args.unknown_parts)
+    print(f"{len(controls)} control outputs of {args.top} and {len(watched)} of the units below it watched")
+    for name, part, reason in excluded:
+        print(f"not watched: {display_name(name)}, driven only through {part} held unknown, because {reason}")
+
     bench = args.build / "mtp_gl_reset_tb.sv"
-    bench.write_text(testbench(args.top, ports, controls, macros, args.reset_clocks, args.run_clocks))
+    bench.write_text(testbench(args.top, ports, controls + watched, macros, args.reset_clocks, args.run_clocks))
     image = args.build / "reset_check.vvp"
     compile_cmd = ["iverilog", "-g2012", "-o", str(image), "-s", "mtp_gl_reset_tb"]
     compile_cmd += [str(path) for path in cell_models + MACRO_MODELS + netlists + [bench]]
