@@ -116,16 +116,16 @@ distinct parts once.
      - 106
    * - CFG
      - one chain
-     - 27,460
+     - 27,184
      - 0
-     - 4,181.6
-     - 93
+     - 4,134.9
+     - 40
    * - CFG
      - four chains
-     - 35,718
+     - 35,782
      - 0
-     - 5,207.3
-     - 90
+     - 5,235.3
+     - 57
    * - OBS
      - one chain
      - 30,318
@@ -158,16 +158,16 @@ distinct parts once.
      - 13
    * - COEF
      - one chain
-     - 39,224
+     - 38,714
      - 4
-     - 6,395.7
-     - 64
+     - 6,345.8
+     - 65
    * - COEF
      - four chains
-     - 42,991
+     - 43,124
      - 4
-     - 6,826.6
-     - 68
+     - 6,815.4
+     - 71
    * - time alignment (shell and 16 correlator lanes)
      - both
      - 319,223
@@ -194,16 +194,16 @@ distinct parts once.
      - 55
    * - **total**
      - one chain
-     - 2,014,346
+     - 2,013,560
      - 27
-     - 292,560.3
-     - 2,787
+     - 292,463.6
+     - 2,735
    * - **total**
      - four chains
-     - 4,998,579
+     - 4,998,776
      - 54
-     - 706,704.3
-     - 2,708
+     - 706,720.9
+     - 2,677
 
 
 Release 1.0 took 22,485 s of synthesis for the one-chain build with only the DPD branches as
@@ -214,6 +214,12 @@ alignment (72,600 cells of the normalized fine search and its energy sums), the 
 (27,400) and COEF (7,700), where the RTL changed. The CFR grew by 12,300 cells (3.4%) with
 unchanged RTL, probably through the generator boundaries, although OUT, with unchanged RTL
 and no parts, also differs from release 1.0 by 500 cells (2%).
+
+The figures are those of the RTL of this release. The fixes after the review before release
+1.1 changed only CFG, COEF and the top level, so ``make synth`` synthesized those three again
+from the cache (135 s for the one-chain build and 174 s for the four-chain build) and linked
+them with the other modules unchanged. The one-chain build then had 786 cells fewer than
+before the fixes, 276 of them in CFG and 510 in COEF.
 
 Timing
 ~~~~~~
@@ -247,7 +253,8 @@ reported endpoints are in the engine or lead into it, so every other endpoint ha
 the same 200 worst endpoints, because the chain units meet with more slack than the shared
 units that both builds contain. Its linked netlist of about five million cells was timed
 apart from its synthesis (``make synth TIMING_ONLY=1``, on the netlists already written), in
-413 s, and OpenSTA then held most of the machine's free memory.
+255 s on the RTL of this release (413 s before the last fixes, on a busier machine), and
+OpenSTA then held most of the machine's free memory.
 
 Reset nets
 ~~~~~~~~~~

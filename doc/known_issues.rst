@@ -74,12 +74,11 @@ Continuous integration time
 ---------------------------
 
 ``.ci/run`` holds coverage and the proofs and aims at half an hour. On a clean clone of this
-tree with an empty HOME and 2 cores (``taskset -c 0,1``), while layout runs held the other six
-cores, it took 4,153 seconds and ended with 378 passed and 0 failed, which is more than the
-aim. On 8 cores an earlier tree, before the last fix of the coefficient manager (review
-findings RV-1 and RV-2), the target tests held to the requirements' figures and the last four
-judge cases, took 1,289 seconds and ended with 374 passed and 0 failed, while two of the cores
-ran another CI run. This tree has not been timed on 8 cores.
+release's code with an empty HOME and 8 cores it took 1,136 seconds and ended with 387 passed
+and 0 failed, so the aim is met there. On 2 cores (``taskset -c 0,1``) only the tree before the
+review fixes of this release and their nine new tests has run, in 4,153 seconds with 378 passed
+and 0 failed, while layout runs held the other six cores. That is more than the aim but inside
+CI's two-hour limit, and the 2-core time of this release's code is not measured.
 
 In an earlier run on a machine shared with two layout runs and the four-chain timing, mutant
 M02 ran into the mutant runner's 20-minute wall-clock limit, and the model's speed test failed

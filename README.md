@@ -149,14 +149,14 @@ specification's limit or says that none is set.
 | NCO spurs | <= -80 dBc (specification) | -98.0 dBc | `make test` | `dv/units/duc`, `nco_spurs` |
 | image rejection at the DAC port | none set (test limit: the class 3 table figure) | 71.7 dB | `make test` | `dv/tests/test_top_transmit.py`, `image_rejection_and_nco_spurs` |
 | adaptation job, capture start to job end (ADAPT_CYCLES), 8 coefficients | none set | 76,509 clocks per update job, 66,267 for the first (measure only) | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
-| line and branch coverage, four-chain RTL | 90% each | 99.1% of lines, 98.9% of branches | `make coverage` | `.ci/run` on a clean clone |
+| line and branch coverage, four-chain RTL | 90% each | 99.2% of lines, 98.9% of branches | `make coverage` | `.ci/run` on a clean clone |
 | cover points of the test plan | every point hit | 73 of 73 | `make coverage` | `.ci/run` on a clean clone |
 | proofs and their deliberate test bugs | every proof holds, every test bug fails | 6 proofs hold, 6 test bugs caught | `make formal` | `.ci/run` on a clean clone |
 | mutants | each killed, proved equivalent or waived (at most two) | 26 killed, 2 equivalent (M10, M17), 2 waived (M12, M26) | `make mutants` | `.ci/run` on a clean clone |
-| CI time, 8 cores | half an hour (the requirements' aim) | 1,289 s, 374 passed and 0 failed, on the tree before the last judge cases (two of the cores ran another CI run at the time) | `bash .ci/run` | a clean clone with an empty HOME |
-| CI time, 2 cores | none set; CI stops a run at two hours | 4,153 s, 378 passed and 0 failed, on this tree | `taskset -c 0,1 bash .ci/run` | a clean clone with an empty HOME, layout runs on the other six cores |
+| CI time, 8 cores | half an hour (the requirements' aim) | 1,136 s, 387 passed and 0 failed, on this release's code (a layout up to global routing and two synthesis runs shared the machine for its first 15 minutes) | `bash .ci/run` | a clean clone with an empty HOME |
+| CI time, 2 cores | none set; CI stops a run at two hours | 4,153 s, 378 passed and 0 failed, on the tree before the review fixes of this release and their nine new tests | `taskset -c 0,1 bash .ci/run` | a clean clone with an empty HOME, layout runs on the other six cores |
 | setup slack before layout at 2.713 ns, worst unit | not negative | 835 ps (CFR) | `make timing` | `doc/implementation.rst`, Synthesis |
-| synthesis, one chain and four chains | none set | 2,014,346 and 4,998,579 cells, 27 and 54 macros | `make synth` | `doc/implementation.rst`, Synthesis |
+| synthesis, one chain and four chains | none set | 2,013,560 and 4,998,776 cells, 27 and 54 macros | `make synth` | `doc/implementation.rst`, Synthesis |
 | setup slack of the linked one-chain and four-chain builds at 2.713 ns, paths between units included | not negative | 680.3 ps in both (alignment into the engine) | `make synth` | `doc/implementation.rst`, Synthesis |
 | unit layouts: routed, no DRC, no negative slack at either corner | every unit | 12 layouts pass, `cap` with its eight macros among them; `cfr_parts` misses hold at BC by 2.5 ps, `coef` and `cfg` stopped before the end, and the modules in no passing layout are listed | `make pnr`, `make pnr-report` | `doc/implementation.rst`, Place and route |
 
@@ -210,13 +210,15 @@ of `rtl/` and run against its test (`make mutants`). In the CI run of this relea
 killed, M10 and M17 survived and are proved equivalent by eqy (`dv/mutants_equiv`), and M12
 and M26 survived and are waived with their reasons.
 
-`.ci/run` on a clean clone of this tree with an empty HOME, on 2 cores (`taskset -c 0,1`),
-ended with 378 passed and 0 failed in 4,153 s, while layout runs held the other six cores. The
-instrumented test run took 4,128 s, with all 344 tests passed and no expected failure.
-Coverage reached 99.1% of lines (5,437 of 5,487) and 98.9% of branches (2,247 of 2,273),
-every cover point was hit, all 12 proof runs passed, and the mutants ended as above. On
-8 cores the tree before the last four judge cases ended with 374 passed and 0 failed in
-1,289 s, while a second CI run held two of the cores.
+`.ci/run` on a clean clone of this release's code with an empty HOME, on 8 cores, ended with
+387 passed and 0 failed in 1,136 s. The instrumented test run took 1,121 s with all 353 tests
+passed and no expected failure. Coverage reached 99.2% of lines (5,457 of 5,502) and 98.9% of
+branches (2,255 of 2,279), every one of the 73 cover points was hit, all 12 proof runs passed,
+and the mutants ended as above. A layout run up to global routing and two synthesis runs
+shared the machine during its first 15 minutes. On 2 cores (`taskset -c 0,1`) the tree before
+the review fixes of this release and their nine new tests ended with 378 passed and 0 failed
+in 4,153 s, while layout runs held the other six cores, so the 2-core figure of this release's
+code is not measured. The nine new tests add about 250 s of test time by the durations table.
 
 The run got faster than release 1.0's 2,647 s without dropping or shortening any check. Tests
 that use the same top level, sources and options now share one Verilator build (release 1.0
