@@ -273,11 +273,8 @@ Figures
 
 ``make coverage`` prints the line and branch figures of each unit and the total, then the count
 of every cover point. The figures below come from the instrumented test run of ``.ci/run`` on a
-clean clone of an earlier tree, before the last fix of the coefficient manager (review findings
-RV-1 and RV-2) and the last four judge cases (135 coverage files merged). Every one of the 73
-cover points was hit. On this tree the CI run on 2 cores gave the same line total,
-2,247 of 2,273 branches (98.9%) and every cover point, and its per-unit figures are not
-recorded here.
+clean clone of this release's code (179 coverage files merged). Every one of the 73 cover
+points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -296,28 +293,28 @@ recorded here.
    * - align
      - 736 / 758
      - 97.1
-     - 259 / 264
-     - 98.1
+     - 260 / 264
+     - 98.5
    * - cap
      - 158 / 158
      - 100.0
      - 59 / 59
      - 100.0
    * - cfg
-     - 747 / 751
+     - 761 / 765
      - 99.5
-     - 290 / 297
-     - 97.6
+     - 296 / 303
+     - 97.7
    * - cfr
      - 313 / 313
      - 100.0
      - 115 / 115
      - 100.0
    * - coef
-     - 724 / 731
-     - 99.0
-     - 343 / 346
-     - 99.1
+     - 730 / 732
+     - 99.7
+     - 342 / 344
+     - 99.4
    * - common
      - 631 / 632
      - 99.8
@@ -353,10 +350,10 @@ recorded here.
      - 90.7
      - 14 / 16
      - 87.5
-   * - total
-     - 5,437 / 5,487
-     - 99.1
-     - 2,249 / 2,275
+   * - **total**
+     - 5,457 / 5,502
+     - 99.2
+     - 2,255 / 2,279
      - 98.9
 
 The top level is the lowest unit, with two of its branches missed, and no exclusion was added
