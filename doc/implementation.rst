@@ -553,10 +553,9 @@ Layouts that have not passed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These layouts had two rounds of work, some of them only up to synthesis, and are listed
-with their best figures. Their
-cell counts and areas come from the flow's own synthesis (stage 1), before placement and
-buffering, and ``make pnr-synth-report`` prints them, except for ``cfr_parts``, whose figures are
-those of its routed database.
+with their best figures. The cell counts and areas of ``cfr_parts`` and ``coef`` are those of
+their routed databases. The others come from the flow's own synthesis (stage 1), before
+placement and buffering, and ``make pnr-synth-report`` prints them.
 
 .. list-table::
    :header-rows: 1
@@ -575,16 +574,16 @@ those of its routed database.
      - routed, 0 DRC, setup WC 182.9 ps and BC 747.1 ps, hold WC 19.5 ps and BC -2.5 ps (miss)
    * - ``coef``
      - coefficient manager (``mtp_coef`` whole), four-chain parameters
-     - 35,144
+     - 47,968
      - 4
-     - 5,814.0
-     - stopped in detailed routing
+     - 7,112.5
+     - routed, 0 DRC, setup WC 62.8 ps and BC 490.5 ps, hold WC 45.6 ps and BC -4.9 ps (miss); -2.1 ps on the RTL before the review fixes
    * - ``cfg``
      - register file and scheduler (``mtp_cfg`` with its commit, events, banks, adapt and sched modules), four-chain parameters
      - 35,562
      - 0
      - 5,167.9
-     - stopped in clock tree synthesis; globally routed on the register file of release 1.0 (setup 157.7 ps, hold 10.3 ps)
+     - stopped in clock tree synthesis on the RTL before the review fixes; globally routed on the register file of release 1.0 (setup 157.7 ps, hold 10.3 ps)
    * - ``align_parts``
      - one correlator lane (``mtp_align_lane``) and the Farrow interpolator with 4 of its 16 lanes
      - 36,590
@@ -611,18 +610,26 @@ those of its routed database.
      - synthesized only, too large for this machine
 
 
-``cfr_parts`` routed every net with no DRC violation and met setup at both corners, but five
-write-data pins of one pulse-store macro miss hold at BC by 0.4 to 2.5 ps. The paths run from
-the input port ``store_wr`` through one input buffer to the macro (20 ps of minimum input delay
-and 50 ps of macro hold time), so the repair after global routing left them at a few
-picoseconds and the final extraction took the rest. The same hold margin as ``cap``
-(``HOLD_SLACK_MARGIN``) should cover them, but it needs a run from clock tree synthesis on,
-which did not fit in the session. Its first detailed routing was stopped by the system when
-the machine ran out of memory, and the second needed 12.2 GB.
+Both routed misses sit on macro pins that an input port drives through buffers alone, with the
+port's 20 ps minimum delay and the macro's 50 ps hold time. ``cfr_parts`` misses on five
+write-data pins of one pulse-store macro, fed from ``store_wr``, and ``coef`` on the read address
+of a coefficient-store macro, fed from ``coef_rd_index`` and ``coef_rd_chain``. The input delay is
+referenced to the clock pin of one register of the unit. In ``coef`` the clock tree reaches the
+macro's read clock about 30 ps after that register at BC, and in ``cfr_parts`` the path is one
+input buffer, about 33 ps from the port to the pin against the 50 ps hold time and 10 ps of
+uncertainty. The repair after global routing brought them to a few picoseconds above zero, and
+the final extraction took the rest. The second attempt of each repaired hold to 20 ps
+(``HOLD_SLACK_MARGIN``, from clock tree synthesis on for ``cfr_parts`` and from synthesis on the
+current RTL for ``coef``), and ended at -2.9 ps and -4.9 ps, so the margin was not enough. The
+repair found these pins above its margin in the global routing estimate and left
+``store_wr[99]`` with no hold buffer. A larger margin, a clock tree that balances the macros
+against the registers, or a register in front of each macro pin that a port drives would be
+the next step. In the whole chip these pins are driven by registers of the neighbouring unit,
+so only a layout with its neighbour can show whether the path misses there.
 
-``coef`` was stopped in its first detailed routing iteration (80% done, 6,802 violations) and
-``cfg`` in clock tree synthesis, so that the CI run could have the memory it needs. Both are
-on the current RTL. ``align_parts`` and ``solve_fp`` did not get a run.
+``cfr_parts`` routed in 21 minutes at 17.4 GB in its second attempt, and ``coef`` in 34 minutes
+at 16.1 GB. ``cfg`` was not run again, because its detailed routing would have needed the
+memory that ``coef`` held. ``align_parts`` and ``solve_fp`` did not get a run.
 
 Capture memory
 ~~~~~~~~~~~~~~
@@ -671,11 +678,11 @@ corner, so it has not been used.
    * - module
      - reason
    * - ``mtp_cfr_peak``, ``mtp_cfr_clip``, ``mtp_cfr_marker``, ``mtp_cfr_pulse_store``, ``mtp_mag``, ``mtp_recip``
-     - ``cfr_parts`` misses hold at BC by 2.5 ps (above)
+     - ``cfr_parts`` misses hold at BC by 2.5 ps after two attempts (above)
    * - ``mtp_coef`` with ``mtp_coef_chains``, ``_ctrl``, ``_damp``, ``_judge``, ``_lut`` and ``_store``, ``mtp_fp_f2i16``
-     - ``coef`` was stopped in detailed routing (above)
+     - ``coef`` misses hold at BC by 4.9 ps on the current RTL after two attempts (above)
    * - ``mtp_cfg`` with ``mtp_cfg_adapt``, ``_banks``, ``_commit``, ``_events`` and ``_sched``
-     - ``cfg`` was stopped in clock tree synthesis (above)
+     - ``cfg`` was stopped in clock tree synthesis and not run on the current RTL (above)
    * - ``mtp_align_lane``, ``mtp_align_farrow``
      - ``align_parts`` did not get a run
    * - ``mtp_adapt_solve_mac``, ``mtp_fp_rsqrt``, ``mtp_fp_rsqrt_table``
@@ -761,7 +768,11 @@ Every input is held at zero and ``rst_n`` low for 16 clocks, and the check fails
 output is unknown in the last reset clock or in any of the 200 clocks after the release. For
 ``mtp_dfe`` the control outputs are carrier ready, DAC valid, PA enable, IRQ, APB ready and every
 AXI valid and ready, and each unit that can be checked alone has its own list in
-``dv/gl/reset_check.py``. The check also fails if the enable or write address of a macro is
+``dv/gl/reset_check.py``. At the top level the check also watches those lists of the units
+below it by their hierarchical names, 71 outputs in all for ``mtp_dfe``. A unit output that only
+a part held unknown can drive may be left out only by an entry with its reason in that script,
+which the check prints, and the current netlist needs none. The check also fails if the enable
+or write address of a macro is
 unknown at a clock edge where it could spoil a known word, because the macro models then skip
 the write. ``GL_CELLS=models`` runs the check on the ASAP7 cell models (the ``*RVT*.v`` and
 ``empty.v`` files of the platform) instead, which needs about twice the memory.
@@ -780,16 +791,16 @@ the layout runs did not leave free. So the reset check holds the data-path parts
 the Verilator runs each take one or two units at gate level. Together the Verilator runs put
 every module of the one-chain build at gate level once.
 
-The runs took two netlists of the one-chain build. The final one is that of the current RTL.
-An earlier one was written from the same work a few hours before, with the floating-point
-units, the magnitude and the reciprocal as parts, before the last fix of the coefficient
-manager (the hold cleared on a PA fault and the judge's run number moved on at an abort), and
-with a parameter edit of the DPD branch and the Gram lane that left their logic at the
-shipped values unchanged and was later dropped. The two netlists have the same modules for
-the top level, OBS, CAP, DMA, OUT, CFG, time alignment, the DUC and the CFR generators, and
-differ in the CFR shell, the DPD, COEF and the engine. The CFR, alignment and engine cases
-were run again on the final netlist, and the DPD case and the top-level reset check ran on the
-earlier netlist only.
+The runs took two netlists of the one-chain build. The final one is that of the RTL of this
+release. The other was written a few hours before from the same work, before the fixes of the
+review before release 1.1 (findings RV-4 to RV-7), and differs from the final one only in CFG,
+COEF and the top level. Every case with CFG or COEF at gate level and the top-level reset check
+ran on the final netlist. The DPD, CFR and engine cases ran on the other one, where they have
+the same modules at gate level but for the top level's wiring. The ``dma`` case took ``mtp_dma``
+of the four-chain build, which the fixes did not change. The floating-point units, the
+magnitude and the reciprocal are no parts of these netlists, so the reset check holds 68 part
+instances unknown (8 DPD branches, 4 DUC filter rails, 16 Gram lanes, 16 correlator lanes and
+24 CFR generators).
 
 .. list-table::
    :header-rows: 1
@@ -801,83 +812,76 @@ earlier netlist only.
      - result
      - build
      - memory
-   * - ``make gl-reset GL_UNKNOWN_PARTS="mtp_dpd_branch mtp_adapt_gram_lane mtp_align_lane mtp_duc_fir mtp_cfr_generator mtp_fp_mul mtp_fp_add mtp_fp_rsqrt mtp_recip mtp_mag"``
-     - earlier
-     - the whole netlist, 97 part instances held unknown
-     - 2,046,352, of which about 540,000 simulated
-     - passed, no control output unknown, 27 macros never written with an unknown enable or address
-     - 252 s (Yosys) and 843 s (Icarus)
-     - 3.4 GB
-   * - ``make gl-sim GL_SIM=dpd_capture GL_UNITS="mtp_dfe mtp_chain mtp_dpd mtp_out mtp_cap" GL_WITH_RTL=1``
-     - earlier
-     - top, chain, DPD with eight branches, OUT, CAP with 8 macros
-     - 468,574
-     - 2 passed, 8,868 DAC pairs bit-exact after the resets
-     - 278 s
-     - 4.3 GB
-   * - ``make gl-sim GL_SIM=duc GL_UNITS="mtp_dfe mtp_chain mtp_duc mtp_cfg" GL_WITH_RTL=1``
-     - earlier, same modules as final
-     - top, chain, DUC, CFG
-     - 199,570
-     - passed, 13,341 pairs bit-exact and equal on 1, 2 and 4 lanes
-     - 226 s
-     - 2.4 GB
-   * - ``make gl-sim GL_SIM=cfr GL_UNITS="mtp_dfe mtp_chain mtp_cfr" GL_WITH_RTL=1``
-     - earlier
-     - top, chain, CFR with 9 macros
-     - 394,140
-     - passed, 416 peaks, 105 misses, 25 clips, 13,341 pairs bit-exact
-     - 332 s
-     - 4.6 GB
-   * - ``make gl-sim GL_SIM=cfr GL_UNITS="mtp_dfe mtp_chain mtp_cfr" GL_WITH_RTL=1``
+   * - ``make gl-reset GL_UNKNOWN_PARTS="mtp_dpd_branch mtp_adapt_gram_lane mtp_align_lane mtp_duc_fir mtp_cfr_generator"``
      - final
+     - the whole netlist, 68 part instances held unknown
+     - 2,013,372
+     - passed, none of the 71 watched control outputs unknown, 27 macros never written with an unknown enable or address
+     - 119 s (Yosys) and 1,307 s (Icarus)
+     - 4.4 GB
+   * - ``make gl-sim GL_SIM=align GL_UNITS="mtp_dfe mtp_chain mtp_align mtp_obs mtp_dma mtp_coef" GL_WITH_RTL=1``
+     - final
+     - top, chain, alignment, OBS, DMA, COEF with 4 macros
+     - 400,176
+     - passed, lag, phase and confidences equal to the model
+     - 417 s
+     - 4.8 GB
+   * - ``make gl-sim GL_SIM=duc GL_UNITS="mtp_dfe mtp_chain mtp_duc mtp_cfg" GL_WITH_RTL=1``
+     - final
+     - top, chain, DUC, CFG
+     - 199,294
+     - passed, 13,341 pairs bit-exact and equal on 1, 2 and 4 lanes
+     - 243 s
+     - 2.4 GB
+   * - ``make gl-sim GL_SIM=transmit GL_UNITS="mtp_dfe mtp_chain mtp_out" GL_WITH_RTL=1``
+     - final
+     - top, chain, OUT
+     - 23,266
+     - passed, 13,341 pairs bit-exact
+     - 65 s
+     - 0.5 GB
+   * - ``make gl-reset GL_UNKNOWN_PARTS="mtp_dpd_branch mtp_adapt_gram_lane mtp_align_lane mtp_duc_fir mtp_cfr_generator"``
+     - before the fixes
+     - the whole netlist, 68 part instances held unknown
+     - 2,014,158
+     - passed, as above
+     - 193 s (Yosys) and 1,415 s (Icarus)
+     - 4.4 GB
+   * - ``make gl-sim GL_SIM=dpd_capture GL_UNITS="mtp_dfe mtp_chain mtp_dpd mtp_out mtp_cap" GL_WITH_RTL=1``
+     - before the fixes
+     - top, chain, DPD with eight branches, OUT, CAP with 8 macros
+     - 466,985
+     - 2 passed, 8,868 DAC pairs bit-exact after the resets, and the exported captures
+     - 343 s
+     - 4.3 GB
+   * - ``make gl-sim GL_SIM=cfr GL_UNITS="mtp_dfe mtp_chain mtp_cfr" GL_WITH_RTL=1``
+     - before the fixes
      - top, chain, CFR with 9 macros
      - 375,238
      - passed, 416 peaks, 105 misses, 25 clips, 13,341 pairs bit-exact
      - 1,426 s
      - 4.6 GB
-   * - ``make gl-sim GL_SIM=align GL_UNITS="mtp_dfe mtp_chain mtp_align mtp_obs mtp_dma mtp_coef" GL_WITH_RTL=1``
-     - earlier
-     - top, chain, alignment, OBS, DMA, COEF with 4 macros
-     - 400,707
-     - passed, lag 101, phase 0, confidences 1014 and 1010 equal to the model
-     - 448 s
-     - 4.8 GB
-   * - ``make gl-sim GL_SIM=align GL_UNITS="mtp_dfe mtp_chain mtp_align mtp_obs mtp_dma mtp_coef" GL_WITH_RTL=1``
-     - final
-     - top, chain, alignment, OBS, DMA, COEF with 4 macros
-     - 400,686
-     - passed, lag 101, phase 0, confidences 1014 and 1010 equal to the model
-     - 528 s
-     - 4.8 GB
    * - ``make gl-sim GL_SIM=adapt GL_UNITS="mtp_dfe mtp_chain mtp_adapt" GL_WITH_RTL=1``
-     - earlier
-     - top, chain, adaptation engine with 6 macros
-     - 584,105
-     - passed, a measure and then an update whose trial set is 4.4e-7 from the model step
-     - 378 s
-     - 5.4 GB
-   * - ``make gl-sim GL_SIM=adapt GL_UNITS="mtp_dfe mtp_chain mtp_adapt" GL_WITH_RTL=1``
-     - final
+     - before the fixes
      - top, chain, adaptation engine with 6 macros
      - 572,609
      - passed, a measure and then an update whose trial set is 4.4e-7 from the model step
      - 539 s
      - 5.4 GB
-   * - ``make gl-sim GL_SIM=transmit GL_UNITS="mtp_dfe mtp_chain mtp_out" GL_WITH_RTL=1``
-     - earlier, same modules as final
-     - top, chain, OUT
-     - 23,266
-     - passed, 13,341 pairs bit-exact
-     - 61 s
-     - 0.5 GB
+   * - ``make gl-sim GL_SIM=dma GL_TOP=mtp_dma GL_PARAMS="NumChains=4" GL_UNITS=mtp_dma``
+     - four-chain, before the fixes
+     - ``mtp_dma`` alone, RTL capture memory around it
+     - 11,699
+     - 3 passed: export regions (7 exports of 2,048 to 8,192 samples), LUT import to chains 0, 2 and 3, reset in a transfer
+     - 15 s
+     - 0.3 GB
    * - ``make gl-reset GL_TOP=mtp_cap``
-     - earlier, same module as final
+     - before the fixes
      - ``mtp_cap`` alone with 8 macros
      - 23,196
      - passed
-     - 5 s
-     - 0.13 GB
+     - 182 s
+     - 2.6 GB
 
 
 Each check was also run on a copy of a netlist with a deliberate test bug:
@@ -891,27 +895,26 @@ Each check was also run on a copy of a netlist with a deliberate test bug:
    * - every reset pin of ``mtp_cap`` (125 pins on ``rst_n``) tied high
      - ``make gl-reset GL_TOP=mtp_cap``
      - failed, 1,407 unknown control samples
-   * - the same copy of ``mtp_cap`` in the whole netlist
+   * - the same copy of ``mtp_cap`` in the whole netlist (before the fixes)
      - ``make gl-reset`` at the top level, parts held unknown as above
-     - passed, so this bug is not caught at the top level
+     - failed, every control output of ``u_cap`` unknown in all 201 samples (1,407 unknown
+       samples), and every other output known
    * - the inverter that drives ``dac_data[18]`` in ``mtp_out`` replaced by a buffer
      - ``make gl-sim GL_SIM=transmit`` as above
      - failed, all 13,341 pairs mismatched
 
 
-The top-level reset check misses the capture memory with its reset cut, because no control
-output of the top level depends on the capture state within 200 clocks of zero inputs. It
-only looks at the top level's own control outputs, so a unit whose reset is broken can pass
-it, and only ``mtp_cap`` was also checked alone with the current script. Checking each unit's
-own control list by its hierarchical name in the top-level run would close this, and has not
-been tried.
+The top-level reset check watches each unit's own control list, so it also catches the
+capture memory with its reset cut, which it missed when it watched only the top level's
+outputs. The chain, DUC, CFR, DPD and engine have no list of their own and are watched only
+through the outputs they drive, and with zero inputs for 200 clocks the check covers only the
+reset and idle state.
 
 The runs shared the machine with layout runs, so the times only give the order of magnitude.
 Each case reaches only what it drives, so a module at gate level is not exercised in full.
 The CFR case uses one of three stages, and only the adaptation case solves. The Verilator runs
 are two-state and do not model delays. A unit checked alone by ``make gl-reset`` sees zeros on
-its inputs, and the top-level reset check holds the data-path parts unknown. The ``dma`` check
-needs the four-chain netlist of ``mtp_dma``, which was not written, and did not run. Neither
-check ran on the whole netlist without parts held unknown or outside the RTL.
+its inputs, and the top-level reset check holds the data-path parts unknown. Neither check ran
+on the whole netlist without parts held unknown or outside the RTL.
 
 

@@ -19,40 +19,39 @@ whole netlist.
      - state
    * - Unit layouts (``make pnr``)
      - Twelve layouts pass, the capture memory with its eight hand-placed macros among them.
-       After two rounds of work, these have not passed: the CFR peak engine with clipper and
-       pulse store (``cfr_parts``) is routed with no DRC violation but misses hold at BC by
-       2.5 ps on five pulse-store macro write pins fed straight from its input port, the
-       coefficient manager was stopped in detailed routing and the register file in clock
-       tree synthesis to free memory for the CI run, the layouts of the alignment reader and
-       of the solver's setup, memory and normalizer did not finish detailed routing, and an
-       alignment lane with the Farrow filter and the solver's floating-point lane did not get
-       a run. One DPD branch, the whole solver, a CFR stage, a DUC carrier, the correlator,
-       the Gram and the engine's NMSE unit are too large for one layout here, and no
-       reduced-size parameter was added for them. Implementation (section Place and route)
-       lists every module that no passing layout contains, with the reason.
+       After two attempts each, the CFR peak engine with clipper and pulse store
+       (``cfr_parts``) and the coefficient manager (``coef``) route with no DRC violation and
+       meet setup, but miss hold at BC on macro pins that an input port drives through
+       buffers alone: ``cfr_parts`` by 2.5 ps at best on pulse-store write data, and ``coef`` by
+       4.9 ps on the current RTL (2.1 ps before the review fixes) on a coefficient-store read
+       address. A 20 ps hold margin did not close either. The register file was stopped in
+       clock tree synthesis and not run on the current RTL, the layouts of the alignment
+       reader and of the solver's setup, memory and normalizer are listed with the state they
+       reached, and an alignment lane with the Farrow filter and the solver's floating-point
+       lane did not get a run. One DPD branch, the whole solver, a CFR stage, a DUC carrier,
+       the correlator, the Gram and the engine's NMSE unit are too large for one layout here,
+       and no reduced-size parameter was added for them. Implementation (section Place and
+       route) lists every module that no passing layout contains, with the reason.
    * - Gate-level checks on the one-chain netlist (``make gl-reset``, ``make gl-sim``)
      - The whole one-chain netlist (about two million cells) needs about 13 GB in Icarus and
        20 GB in Verilator, which the layout runs did not leave free. So the Verilator runs
        take one or two units at gate level each and the reset check holds the data-path parts
-       unknown. The CFR, alignment (with COEF, OBS and DMA) and engine runs ran on the
-       netlist of the current RTL. The DPD, DUC and OUT runs and the top-level reset check
-       ran on a netlist written a few hours earlier from the same work, whose DPD, COEF and
-       engine differ from the current ones, and the ``dma`` check did not run. The top-level
-       reset check passes a copy with every reset pin of the capture memory tied high, which
-       only the check of that unit alone catches, because it watches the top level's own
-       control outputs only. See Implementation (section Gate-level checks).
+       unknown. The top-level reset check, which now also watches each unit's control
+       outputs, and the DUC, OUT and alignment runs (the last two with CFG and COEF) ran on
+       the netlist of this release. The DPD, CFR and engine runs ran on a netlist written
+       before the review fixes of this release, which differs only in CFG, COEF and the top
+       level, and the ``dma`` run took the four-chain ``mtp_dma``, which the fixes did not
+       change. See Implementation (section Gate-level checks).
 
 Timing
 ------
 
 Setup timing before layout has been run per unit (``make timing``), where every data path
 meets 2.713 ns. The figures have no wire load and an ideal clock, and neither hold timing nor
-the fast corner was checked. ``make synth`` times the linked netlist of the one-chain build whole,
-paths between units included, and every data path meets 2.713 ns. The worst paths run from
-time alignment into the adaptation engine's basis generator (680.3 ps). The linked
-four-chain netlist was not timed on the current RTL, because OpenSTA needs about 13.7 GB for
-it, more than the layout runs left free. Hold and
-the fast corner are not checked before layout. The layout flow (``make pnr``) times both corners
+the fast corner was checked. ``make synth`` times the linked netlists of the one-chain and the four-chain
+builds whole, paths between units included, and every data path meets 2.713 ns. The worst
+paths run from time alignment into the adaptation engine's basis generator (680.3 ps). Hold
+and the fast corner are not checked before layout. The layout flow (``make pnr``) times both corners
 after routing, but only of the units it holds (Implementation, section Place and route).
 
 Each layout holds one unit or part of one, so no path between units is timed after routing.
