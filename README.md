@@ -182,6 +182,11 @@ The tests are cocotb testbenches on Verilator, self-checking against the Python 
 model in `dv/model` or an independent reference, on fixed seeds, with assertions on and random
 initial state. `doc/test_plan.rst` lists the tests, the coverage figures per unit and the cover
 points, and `doc/verification.rst` describes the model, the harness and each group of tests.
+`doc/design_review.rst` keeps the findings of the plan's review and of the RTL reviews, among
+them four faults found before this release (a job not aborted for a change met before the
+manager took it, a software capture start lost beside a scheduled one, a commit that missed
+the manager's bank write-back of its own clock, and adaptation started on a never-imported LUT
+bank), each fixed and covered by a test that failed before the fix.
 
 `make formal` proves these properties with SymbiYosys over the RTL as it is, with the other
 side of every interface free within the rules of the specification. Each proof also runs on a
