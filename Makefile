@@ -57,8 +57,8 @@ synth:
 	exit $$status
 
 # Unit layouts, one ORFS run per unit under $(BUILD)/pnr/<unit>
-PNR_UNITS ?= cfr_generator dma out duc_nco dpd_hb obs top_logic fp_i2f cap duc_fir align_power align_control
-PNR_SYNTH_UNITS ?= cfg coef cfr_parts align_parts solve_fp dpd_branch adapt_solve align_reader solve_parts
+PNR_UNITS ?= cfr_generator dma out duc_nco dpd_hb obs top_logic fp_i2f cap duc_fir align_power align_control align_reader
+PNR_SYNTH_UNITS ?= cfg coef cfr_parts align_parts solve_fp dpd_branch adapt_solve solve_parts
 NUM_CORES ?= 3
 PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$* \
   WORK_HOME=$(abspath $(BUILD))/pnr/$* NUM_CORES=$(NUM_CORES)

@@ -512,6 +512,18 @@ The other rows ran on the current RTL.
      - 8.4
      - 45
      - pass
+   * - align_reader
+     - 13,040
+     - 0
+     - 1,740.6
+     - 12,545
+     - 0
+     - 781.4
+     - 19.1
+     - 1296.6
+     - 12.0
+     - 25
+     - pass
 
 
 The ``cfr_generator`` layout holds one CFR pulse generator (``mtp_cfr_generator``), the module
@@ -525,7 +537,7 @@ holds the integer to floating-point converter of the engine's normalizer and NMS
 (``mtp_fp_i2f`` with the shared rounding stage ``mtp_fp_round``). The ``cap`` layout holds the
 capture memory with its eight macros and the arbiter (``mtp_cap``, ``mtp_cap_arb``,
 ``mtp_cap_slots`` and the ``mtp_ram_sp`` wrappers), and its floorplan is described below.
-The ``align_power`` layout holds the power and score search of time alignment
+The ``align_reader`` layout holds the capture reader of time alignment (``mtp_align_reader``). Its stages up to global routing ran earlier on the same alignment RTL, and their files were dated anew so that the flow went on from there after the register file and manager changed. The ``align_power`` layout holds the power and score search of time alignment
 (``mtp_align_power``) at its shipped size, and ``align_control`` its job control with the fine
 score comparison (``mtp_align_ctrl`` and ``mtp_align_score``, wired as in the unit). The
 ``align_control`` top has 3,012 port bits, more pin places than the die of 40% utilization
@@ -553,8 +565,8 @@ Layouts that have not passed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These layouts had two rounds of work, some of them only up to synthesis, and are listed
-with their best figures. The cell counts and areas of ``cfr_parts`` and ``coef`` are those of
-their routed databases. The others come from the flow's own synthesis (stage 1), before
+with their best figures. The cell counts and areas of ``cfr_parts``, ``coef`` and ``solve_parts`` are
+those of their routed databases. The others come from the flow's own synthesis (stage 1), before
 placement and buffering, and ``make pnr-synth-report`` prints them.
 
 .. list-table::
@@ -578,6 +590,12 @@ placement and buffering, and ``make pnr-synth-report`` prints them.
      - 4
      - 7,112.5
      - routed, 0 DRC, setup WC 62.8 ps and BC 490.5 ps, hold WC 45.6 ps and BC -4.9 ps (miss); -2.1 ps on the RTL before the review fixes
+   * - ``solve_parts``
+     - the solver's setup and one triangle store with its macro, beside the Gram normalizer (``mtp_adapt_solve_setup``, ``mtp_adapt_solve_mem``, ``mtp_adapt_norm``, with ``mtp_fp_add``, ``mtp_fp_mul`` and ``mtp_ram_1r1w``)
+     - 18,639
+     - 3
+     - 3,186.7
+     - routed, 0 DRC, setup WC 222.3 ps and BC 754.4 ps, hold WC 9.9 ps and BC -3.6 ps (miss)
    * - ``cfg``
      - register file and scheduler (``mtp_cfg`` with its commit, events, banks, adapt and sched modules), four-chain parameters
      - 35,562
@@ -610,10 +628,11 @@ placement and buffering, and ``make pnr-synth-report`` prints them.
      - synthesized only, too large for this machine
 
 
-Both routed misses sit on macro pins that an input port drives through buffers alone, with the
-port's 20 ps minimum delay and the macro's 50 ps hold time. ``cfr_parts`` misses on five
-write-data pins of one pulse-store macro, fed from ``store_wr``, and ``coef`` on the read address
-of a coefficient-store macro, fed from ``coef_rd_index`` and ``coef_rd_chain``. The input delay is
+The three routed misses sit on macro pins that an input port drives through buffers alone,
+with the port's 20 ps minimum delay and the macro's 50 ps hold time. ``cfr_parts`` misses on five
+write-data pins of one pulse-store macro, fed from ``store_wr``, ``coef`` on the read address of a
+coefficient-store macro, fed from ``coef_rd_index`` and ``coef_rd_chain``, and ``solve_parts`` on two
+write-data pins of its triangle-store macro, fed from ``mem_wr_data``. The input delay is
 referenced to the clock pin of one register of the unit. In ``coef`` the clock tree reaches the
 macro's read clock about 30 ps after that register at BC, and in ``cfr_parts`` the path is one
 input buffer, about 33 ps from the port to the pin against the 50 ps hold time and 10 ps of
@@ -628,7 +647,8 @@ the next step. In the whole chip these pins are driven by registers of the neigh
 so only a layout with its neighbour can show whether the path misses there.
 
 ``cfr_parts`` routed in 21 minutes at 17.4 GB in its second attempt, and ``coef`` in 34 minutes
-at 16.1 GB. ``cfg`` was not run again, because its detailed routing would have needed the
+at 16.1 GB. ``solve_parts`` had its first complete run, with no hold margin, after a first
+detailed routing that was stopped for memory. ``cfg`` was not run again, because its detailed routing would have needed the
 memory that ``coef`` held. ``align_parts`` and ``solve_fp`` did not get a run.
 
 Capture memory
@@ -687,10 +707,8 @@ corner, so it has not been used.
      - ``align_parts`` did not get a run
    * - ``mtp_adapt_solve_mac``, ``mtp_fp_rsqrt``, ``mtp_fp_rsqrt_table``
      - ``solve_fp`` did not get a run
-   * - ``mtp_align_reader``
-     - the ``align_reader`` layout (12,313 cells after synthesis) was stopped in detailed routing to free memory for the gate-level runs
    * - ``mtp_adapt_solve_setup``, ``mtp_adapt_solve_mem``, ``mtp_adapt_norm``, ``mtp_fp_add``, ``mtp_fp_mul``, ``mtp_ram_1r1w``
-     - the ``solve_parts`` layout (15,758 cells and 3 macros after synthesis) had not finished detailed routing
+     - ``solve_parts`` misses hold at BC by 3.6 ps (above)
    * - ``mtp_dpd_branch``
      - one branch is 50,231 cells, and its two lanes are fixed inside the module, so no smaller slice can be made by instantiation
    * - ``mtp_dpd``

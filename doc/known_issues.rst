@@ -18,17 +18,17 @@ whole netlist.
    * - item
      - state
    * - Unit layouts (``make pnr``)
-     - Twelve layouts pass, the capture memory with its eight hand-placed macros among them.
-       After two attempts each, the CFR peak engine with clipper and pulse store
+     - Thirteen layouts pass, the capture memory with its eight hand-placed macros among
+       them. After two attempts each, the CFR peak engine with clipper and pulse store
        (``cfr_parts``) and the coefficient manager (``coef``) route with no DRC violation and
        meet setup, but miss hold at BC on macro pins that an input port drives through
        buffers alone: ``cfr_parts`` by 2.5 ps at best on pulse-store write data, and ``coef`` by
        4.9 ps on the current RTL (2.1 ps before the review fixes) on a coefficient-store read
-       address. A 20 ps hold margin did not close either. The register file was stopped in
-       clock tree synthesis and not run on the current RTL, the layouts of the alignment
-       reader and of the solver's setup, memory and normalizer are listed with the state they
-       reached, and an alignment lane with the Farrow filter and the solver's floating-point
-       lane did not get a run. One DPD branch, the whole solver, a CFR stage, a DUC carrier,
+       address. A 20 ps hold margin did not close either. The solver's setup, memory and
+       normalizer (``solve_parts``) miss the same way by 3.6 ps on a triangle-store macro. The
+       register file was stopped in clock tree synthesis and not run on the current RTL, and
+       an alignment lane with the Farrow filter and the solver's floating-point lane did not
+       get a run. One DPD branch, the whole solver, a CFR stage, a DUC carrier,
        the correlator, the Gram and the engine's NMSE unit are too large for one layout here,
        and no reduced-size parameter was added for them. Implementation (section Place and
        route) lists every module that no passing layout contains, with the reason.

@@ -158,7 +158,7 @@ specification's limit or says that none is set.
 | setup slack before layout at 2.713 ns, worst unit | not negative | 835 ps (CFR) | `make timing` | `doc/implementation.rst`, Synthesis |
 | synthesis, one chain and four chains | none set | 2,013,560 and 4,998,776 cells, 27 and 54 macros | `make synth` | `doc/implementation.rst`, Synthesis |
 | setup slack of the linked one-chain and four-chain builds at 2.713 ns, paths between units included | not negative | 680.3 ps in both (alignment into the engine) | `make synth` | `doc/implementation.rst`, Synthesis |
-| unit layouts: routed, no DRC, no negative slack at either corner | every unit | 12 layouts pass, `cap` with its eight macros among them; `cfr_parts` and `coef` miss hold at BC by 2.5 and 4.9 ps after two attempts, `cfg` stopped before the end, and the modules in no passing layout are listed | `make pnr`, `make pnr-report` | `doc/implementation.rst`, Place and route |
+| unit layouts: routed, no DRC, no negative slack at either corner | every unit | 13 layouts pass, `cap` with its eight macros among them; `cfr_parts`, `coef` and `solve_parts` miss hold at BC by 2.5, 4.9 and 3.6 ps on macro pins driven from input ports, `cfg` stopped before the end, and the modules in no passing layout are listed | `make pnr`, `make pnr-report` | `doc/implementation.rst`, Place and route |
 
 The step counts below were measured in the unit tests, in the configuration named. The
 estimates are those of the specification where it gives one.
@@ -242,9 +242,9 @@ their full tables. `make synth` synthesizes both builds module by module, with t
 repeated submodules as shared parts, and times the linked netlist. The one-chain build has
 2,013,560 cells and 27 macros, the four-chain build 4,998,776 cells and 54 macros, and both
 meet 2.713 ns with 680.3 ps of slack. `make pnr` lays the design out unit by unit with the
-stock OpenROAD flow. Twelve layouts pass, among them the capture memory with its eight macros.
-`cfr_parts` and `coef` route with no DRC violation but miss hold at BC by 2.5 and 4.9 ps on
-macro pins that an input port drives, `cfg` was stopped before the end, and the modules that no
+stock OpenROAD flow. Thirteen layouts pass, among them the capture memory with its eight
+macros. `cfr_parts`, `coef` and `solve_parts` route with no DRC violation but miss hold at BC
+by 2.5, 4.9 and 3.6 ps on macro pins that an input port drives, `cfg` was stopped before the end, and the modules that no
 passing layout holds are listed in that document with their reasons. The gate-level checks ran
 the synthesized logic in Verilator against the model, every module of the one-chain build at
 gate level once, and started the whole netlist of this release from unknown values in Icarus
