@@ -131,7 +131,7 @@ specification's limit or says that none is set.
 |---|---|---|---|---|
 | CFR PAR at 0.01% CCDF, two NR carriers (100 MHz and 40 MHz), four chains | <= 7.0 dB | 6.87 dB pooled, 6.86 to 6.89 dB per chain (65,532 samples each, 7 above the 0.01% point), one carrier layout | `make test` | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
 | EVM per carrier after CFR | <= 3% | 1.53 to 2.45% | `make test` | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
-| ACLR after three adaptation cycles, two NR carriers through the CFR, 2,048-sample captures | >= 45 dBc | 50.49 dBc (33.87 before, then 43.66 and 48.67), one measuring job and three update jobs | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
+| ACLR after three adaptation cycles, two NR carriers through the CFR, 2,048-sample captures | >= 45 dBc | 50.49 dBc (33.87 before, then 43.66 and 48.67), one measuring job and three update jobs; the 48.67 dBc after the third job, the measuring one included, is held to the target too | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
 | worst true NMSE step of a committed update at 30 dB feedback SNR with saturated, dropped and misaligned captures | <= 1 dB worse | every update better, the least by 0.11 dB, over 12 jobs with 6 updates | `make test` | `dv/tests/test_top_adapt.py`, `robustness_noise_and_impairments` |
 | judge at 30 dB feedback SNR, review cases R2-2 and DR-5 (8,192-sample captures) | no committed update worse by more than 1 dB, no unchanged bank rejected | unchanged bank and bank 2 dB worse both rolled back without a reject at their eighth capture, none accepted | `make test` | `dv/tests/test_top_planned.py`, `noisy_unchanged_bank_held` and `noisy_worse_bank_rolled_back` |
 | judge at 30 dB feedback SNR, top-level cases | the same | 16 cases: no unchanged, 0.5 dB worse or better bank rejected, no worse bank accepted (2, 1.5 and 4 dB, and 2 dB with sparse dropped samples), 3 dB better accepted and 4 dB worse rejected at their first 8,192-sample capture, the rest undecided at the eighth; a holding chain released by a software job and by a carrier-gain commit | `make test` | `dv/tests/test_top_judge.py` |
