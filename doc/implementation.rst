@@ -812,10 +812,9 @@ every module of the one-chain build at gate level once.
 The runs took two netlists of the one-chain build. The final one is that of the RTL of this
 release. The other was written a few hours before from the same work, before the fixes of the
 review before release 1.1 (findings RV-4 to RV-7), and differs from the final one only in CFG,
-COEF and the top level. Every case with CFG or COEF at gate level and the top-level reset check
-ran on the final netlist. The DPD, CFR and engine cases ran on the other one, where they have
-the same modules at gate level but for the top level's wiring. The ``dma`` case took ``mtp_dma``
-of the four-chain build, which the fixes did not change. The floating-point units, the
+COEF and the top level. Every ``gl-sim`` case and the top-level reset check ran on the final
+netlist, and most of them also on the other one. The ``dma`` case took ``mtp_dma`` of the
+four-chain build, which the fixes did not change. The floating-point units, the
 magnitude and the reciprocal are no parts of these netlists, so the reset check holds 68 part
 instances unknown (8 DPD branches, 4 DUC filter rails, 16 Gram lanes, 16 correlator lanes and
 24 CFR generators).
@@ -866,25 +865,25 @@ instances unknown (8 DPD branches, 4 DUC filter rails, 16 Gram lanes, 16 correla
      - 193 s (Yosys) and 1,415 s (Icarus)
      - 4.4 GB
    * - ``make gl-sim GL_SIM=dpd_capture GL_UNITS="mtp_dfe mtp_chain mtp_dpd mtp_out mtp_cap" GL_WITH_RTL=1``
-     - before the fixes
+     - final
      - top, chain, DPD with eight branches, OUT, CAP with 8 macros
      - 466,985
      - 2 passed, 8,868 DAC pairs bit-exact after the resets, and the exported captures
-     - 343 s
+     - 358 s
      - 4.3 GB
    * - ``make gl-sim GL_SIM=cfr GL_UNITS="mtp_dfe mtp_chain mtp_cfr" GL_WITH_RTL=1``
-     - before the fixes
+     - final
      - top, chain, CFR with 9 macros
-     - 375,238
-     - passed, 416 peaks, 105 misses, 25 clips, 13,341 pairs bit-exact
-     - 1,426 s
+     - 375,052
+     - passed, peak misses, clips and 13,341 pairs equal to the model
+     - 425 s
      - 4.6 GB
    * - ``make gl-sim GL_SIM=adapt GL_UNITS="mtp_dfe mtp_chain mtp_adapt" GL_WITH_RTL=1``
-     - before the fixes
+     - final
      - top, chain, adaptation engine with 6 macros
      - 572,609
-     - passed, a measure and then an update whose trial set is 4.4e-7 from the model step
-     - 539 s
+     - passed, a measure and then an update whose trial set is within the bound of the model step
+     - 480 s
      - 5.4 GB
    * - ``make gl-sim GL_SIM=dma GL_TOP=mtp_dma GL_PARAMS="NumChains=4" GL_UNITS=mtp_dma``
      - four-chain, before the fixes

@@ -36,12 +36,9 @@ whole netlist.
      - The whole one-chain netlist (about two million cells) needs about 13 GB in Icarus and
        20 GB in Verilator, which the layout runs did not leave free. So the Verilator runs
        take one or two units at gate level each and the reset check holds the data-path parts
-       unknown. The top-level reset check, which now also watches each unit's control
-       outputs, and the DUC, OUT and alignment runs (the last two with CFG and COEF) ran on
-       the netlist of this release. The DPD, CFR and engine runs ran on a netlist written
-       before the review fixes of this release, which differs only in CFG, COEF and the top
-       level, and the ``dma`` run took the four-chain ``mtp_dma``, which the fixes did not
-       change. See Implementation (section Gate-level checks).
+       unknown. Every run and the top-level reset check, which now also watches each unit's
+       control outputs, ran on the netlist of this release, and the ``dma`` run took the
+       four-chain ``mtp_dma``, which the fixes did not change. See Implementation (section Gate-level checks).
 
 Timing
 ------

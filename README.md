@@ -249,5 +249,4 @@ passing layout holds are listed in that document with their reasons. The gate-le
 the synthesized logic in Verilator against the model, every module of the one-chain build at
 gate level once, and started the whole netlist of this release from unknown values in Icarus
 with the data-path parts held unknown, watching the control outputs of the top level and of
-each unit. The DPD, CFR and engine cases ran on a netlist written before the review fixes of
-this release, which differs only in CFG, COEF and the top level.
+each unit.
