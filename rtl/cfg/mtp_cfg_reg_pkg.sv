@@ -167,6 +167,7 @@ package mtp_cfg_reg_pkg;
     for (int unsigned c = 0; c < CarriersPerChain; c++) chain.carrier[c].gain = UnityGain;
     chain.dpd.bypass = 1'b1;
     chain.out.gain   = UnityGain;
+    for (int unsigned b = 0; b < 2; b++) chain.cfr.pulse_half[b] = PulseHalfW'(PulseCentre);
     return chain;
   endfunction
 

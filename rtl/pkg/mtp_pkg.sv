@@ -3,6 +3,7 @@ package mtp_pkg;
 
   // Sizes
   localparam int unsigned MaxChains = 4;
+  localparam int unsigned MaxPairs = MaxChains / 2;
   localparam int unsigned CarriersPerChain = 2;
   localparam int unsigned ChainIdxW = 2;
   localparam int unsigned SampleW = 16;
@@ -12,6 +13,8 @@ package mtp_pkg;
   localparam int unsigned PulseTaps = 255;
   localparam int unsigned PulseRows = 32;
   localparam int unsigned PulseRowW = 256;
+  localparam int unsigned PulseCentre = 127;
+  localparam int unsigned PulseHalfW = 7;
   localparam int unsigned DpdBranches = 8;
   localparam int unsigned DpdMemBranches = 4;
   localparam int unsigned LutEntries = 64;
@@ -119,6 +122,7 @@ package mtp_pkg;
     logic                               clip_enable;
     logic [SampleW-1:0]                 clip_threshold;
     logic                               pulse_bank;
+    logic [1:0][PulseHalfW-1:0]         pulse_half;
   } mtp_cfr_cfg_t;
 
   typedef struct packed {
@@ -145,8 +149,10 @@ package mtp_pkg;
     logic [7:0]                  mu;
   } mtp_adapt_chain_cfg_t;
 
+  // A chain of a wide pair sees wide set, and the partner sees the lead's slice
   typedef struct packed {
     logic                                    enable;
+    logic                                    wide;
     mtp_carrier_cfg_t [CarriersPerChain-1:0] carrier;
     mtp_cfr_cfg_t                            cfr;
     mtp_dpd_cfg_t                            dpd;
