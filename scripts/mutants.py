@@ -69,9 +69,28 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def candidate_lines(unit):
-    """Statement lines of a unit's RTL outside assertions and comments."""
+def added_lines(unit, since):
+    """Line numbers of each file of a unit that are new since a revision."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", since, "--", f"rtl/{unit}"],
+        cwd=ROOT, capture_output=True, text=True, check=True,
+    ).stdout
+    added = {}
+    current = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            current = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and current:
+            span = re.search(r"\+(\d+)(?:,(\d+))?", line.split("@@")[1])
+            first, count = int(span.group(1)), int(span.group(2) or "1")
+            added.setdefault(current, set()).update(range(first, first + count))
+    return added
+
+
+def candidate_lines(unit, since=None):
+    """Statement lines of a unit's RTL outside assertions and comments, or only those new since a revision."""
     found = []
+    added = added_lines(unit, since) if since else None
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
         in_checks = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -90,6 +109,8 @@ def candidate_lines(unit):
             if operator_for(code) is None:
                 continue
             kind = "control" if CONTROL.search(code) else "data"
+            if added is not None and number not in added.get(path.relative_to(ROOT).as_posix(), ()):
+                continue
             found.append((path.relative_to(ROOT).as_posix(), number, kind, text))
     return found
 
@@ -111,11 +132,11 @@ def shuf(items, count):
     return [items[int(index)] for index in picked]
 
 
-def draw(unit, share, test, replace=False):
+def draw(unit, share, test, replace=False, since=None):
     rows = read_table()
-    if any(row["unit"] == unit for row in rows) and not replace:
+    if any(row["unit"] == unit for row in rows) and not (replace or since):
         sys.exit(f"{unit} already has rows; use --replace to draw for rows whose line is gone")
-    lines = candidate_lines(unit)
+    lines = candidate_lines(unit, since)
     control = [line for line in lines if line[2] == "control"]
     data = [line for line in lines if line[2] == "data"]
     chosen = shuf(control, (share + 1) // 2) + shuf(data, share // 2)
@@ -366,6 +387,7 @@ def main():
     draw_parser.add_argument(
         "--replace", action="store_true", help="add rows in place of rows whose line is gone"
     )
+    draw_parser.add_argument("--since", help="draw only from lines added since this revision")
     run_parser = sub.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--ci", action="store_true", help="use every core")
     run_parser.add_argument("--jobs", type=int, default=2)
@@ -377,7 +399,7 @@ def main():
     sub.add_parser("count", help="print killed and failed counts")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.unit, args.share, args.test, args.replace)
+        draw(args.unit, args.share, args.test, args.replace, args.since)
     elif args.command == "run":
         run(os.cpu_count() if args.ci else args.jobs, args.ids, args.jobs_file)
     elif args.command == "nodes":
