@@ -88,8 +88,10 @@ Unmapped address                             Read or write. Includes ``paddr[1:0
                                              chains at or above ``NumChains`` and every address
                                              not in the register map. A read returns 0.
 Write to a read-only register                A register whose fields are all RO.
-Refused commit                               See the commit section (REASON 1, 2 or 3).
-Refused import start                         See the import section (REASON 1, 2 or 3).
+Refused commit                               See the commit section (REASON 1 to 4).
+Refused import start                         See the import section (REASON 1 to 4).
+Job request for a wide partner               An ADAPT_JOB write that names the partner of a
+                                             pair that is wide in ``cfg``.
 ============================================ ==================================================
 
 Commit
@@ -127,6 +129,9 @@ A commit write is refused, with PSLVERR, in these cases, checked in this order:
 REASON Name                   Condition in cycle w
 ====== ====================== =============================================================
 1      Pending occupied       PENDING reads 1.
+4      Mode change refused    The commit changes a pair's ``wide`` bit while a chain of the
+                              pair is enabled, adapting, captured or imported (see the
+                              400 MHz mode chapter, section Configuration unit).
 2      Invalid pulse bank     A chain with ``enable`` set and ``cfr.stages`` not 0 selects a
                               pulse bank that is not valid, or the chain of a pulse import
                               in flight selects the bank that the import writes.
@@ -172,8 +177,9 @@ clears ``dpd.bypass`` on an adapting chain therefore never reads an invalid bank
 simulation assertion ``a_owned_bank_valid`` checks this.
 
 For reasons 2 and 3, COMMIT_STATUS.CHAIN gives the lowest failing chain, and a chain that fails
-both reports reason 2. Every commit write with GO set updates REASON and CHAIN, and an accepted
-one sets both to 0. A write with GO clear does nothing.
+both reports reason 2. Every commit write with GO set updates REASON, CHAIN and MODE_CAUSE, and
+an accepted one sets all three to 0. In a block with a wide pair, reasons 2 and 3 read the
+partner's settings from the lead, as the 400 MHz mode chapter describes. A write with GO clear does nothing.
 
 Bank validity and import
 ------------------------
@@ -189,6 +195,9 @@ REASON Name                   Condition in cycle w
 ====== ====================== =============================================================
 3      Bad target or chain    TARGET is 3, or CHAIN is at or above ``NumChains``.
 1      Import in flight       IMP_STATUS.BUSY reads 1.
+4      Wide partner           A LUT or coefficient import to the partner of a wide pair, or
+                              to a chain whose pair changes mode in the pending struct (see
+                              the 400 MHz mode chapter).
 2      Bank selected          For a pulse or LUT target, the bank is selected by ``cfg`` or
                               by the pending struct (``bank_use.*_selected``).
 ====== ====================== =============================================================
@@ -275,7 +284,7 @@ Event counters
 
 Every field of ``events`` for a mapped chain has its own 16-bit counter. In each cycle the counter
 adds the field value (0 or 1 for one-bit fields, 0 to 3 for the two-bit ``dpd_sat`` and
-``out_sat``) and stops at 65535. A write with ``pstrb[0]`` set in cycle w loads the counter with
+``out_sat``) and stops at 65535. The lead of a wide pair adds the partner's value as well. A write with ``pstrb[0]`` set in cycle w loads the counter with
 the increment of cycle w, so an event in the clear cycle is not lost. For example, a counter at
 65534 that sees an ``out_sat`` of 3 reads 65535, and a clear in a cycle with ``dpd_sat`` = 2 leaves
 the DPD counter at 2.
