@@ -122,5 +122,13 @@ def registers():
     return load()[0]
 
 
+def writable_mask(register, chains):
+    """Bits a RW register holds in a build of this many chains: PAIR_CTRL keeps the bits of
+    the pairs the build has and reads 0 in the others."""
+    if register.name == "PAIR_CTRL":
+        return register.mask & ((1 << (chains // 2)) - 1)
+    return register.mask
+
+
 def reg(name):
     return registers()[name]

@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from dfe_env import CYCLE0, Dfe, Stream, compare_dac, expect, model_chain, schedule_from
 from mtp_model import CarrierConfig, ChainConfig, stimulus
+from regmap import writable_mask
 
 TRIGGER_REGISTERS = {"COMMIT", "CAP_START", "SLOT_RELEASE", "EXP_START", "IMP_START"}
 DYNAMIC_REGISTERS = {"STROBE_COUNT"}
@@ -84,7 +85,7 @@ async def register_access_types(dut):
                 problems.append(f"{label}: read-only register changed from {before:#x} to {after:#x}")
             continue
         if accesses == {"RW"}:
-            mask = reg.mask
+            mask = writable_mask(reg, dfe.chains)
             for pattern in (0xFFFFFFFF, 0, rng.getrandbits(32)):
                 if await dfe.apb.write(address, pattern):
                     problems.append(f"{label}: pslverr on a RW write")
