@@ -88,7 +88,7 @@ Unmapped address                             Read or write. Includes ``paddr[1:0
                                              chains at or above ``NumChains`` and every address
                                              not in the register map. A read returns 0.
 Write to a read-only register                A register whose fields are all RO.
-Refused commit                               See the commit section (REASON 1 to 4).
+Refused commit                               See the commit section (REASON 1 to 5).
 Refused import start                         See the import section (REASON 1 to 4).
 Job request for a wide partner               An ADAPT_JOB write that names the partner of a
                                              pair that is wide in ``cfg``.
@@ -132,6 +132,8 @@ REASON Name                   Condition in cycle w
 4      Mode change refused    The commit changes a pair's ``wide`` bit while a chain of the
                               pair is enabled, adapting, captured or imported (see the
                               400 MHz mode chapter, section Configuration unit).
+5      Wide lead adapts       A wide pair's lead has ``adapt.enable`` set in the snapshot
+                              (same section).
 2      Invalid pulse bank     A chain with ``enable`` set and ``cfr.stages`` not 0 selects a
                               pulse bank that is not valid, or the chain of a pulse import
                               in flight selects the bank that the import writes.

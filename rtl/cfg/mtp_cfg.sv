@@ -3,7 +3,9 @@
 // a strobe and launches the marker. We track pulse and LUT bank validity here,
 // refuse commits and imports that would expose a bank being written, and turn the
 // trigger registers into one-clock command pulses. The adaptation registers and the
-// job scheduler sit in their own blocks below.
+// job scheduler sit in their own blocks below. A commit that changes a pair's wide bit
+// is held to the mode-change rules and, once accepted, voids the pair's banks and
+// clears its adaptation state in the coefficient manager.
 module mtp_cfg
   import mtp_pkg::*;
   import mtp_cfg_reg_pkg::*;
@@ -77,12 +79,17 @@ module mtp_cfg
     input logic [NumChains-1:0]      lut_bank_sel,
     input logic [NumChains-1:0]      lut_bank_writeback,
     input logic [NumChains-1:0][1:0] lut_write_begin,
-    input logic [NumChains-1:0][1:0] lut_write_end
+    input logic [NumChains-1:0][1:0] lut_write_end,
+
+    // Adaptation state of both chains of a pair that changed mode
+    output logic [NumChains-1:0] coef_clear
 );
 
   localparam int unsigned ChainsW = 4;
   localparam int unsigned CapPowerW = 48;
   localparam addr_t CapStartAddr = {RegionCommand, WordCapStart, 2'b00};
+  localparam int unsigned Pairs = pair_count(NumChains);
+  localparam int unsigned PairChains = 2 * Pairs;
 
   typedef logic [MaxChains-1:0][1:0] bank_bits_t;
 
@@ -107,6 +114,7 @@ module mtp_cfg
   logic in_command;
   logic in_event;
   logic in_shared;
+  logic in_pair;
   logic mapped;
   logic read_only;
   word_t read_value;
@@ -124,6 +132,9 @@ module mtp_cfg
   logic [MaxChains-1:0] table_importing;
   commit_result_e commit_reason_q;
   logic [ChainIdxW-1:0] commit_chain_q;
+  mode_cause_t mode_cause_q;
+  logic [NumChains-1:0] coef_clear_q;
+  logic [ChainIdxW-1:0] cap_chain_q;
   logic imp_busy;
   import_result_e imp_reason;
   logic imp_refused;
@@ -158,6 +169,7 @@ module mtp_cfg
   logic adapt_hit;
   logic adapt_read_only;
   word_t adapt_read;
+  logic job_request_raw;
   logic job_request;
   logic [ChainIdxW-1:0] job_request_chain;
   logic job_done;
@@ -172,6 +184,11 @@ module mtp_cfg
   logic [ChainIdxW-1:0] sched_cap_chain;
   logic cap_start_write;
   logic [MaxChains-1:0] pending_adapt;
+  logic [MaxChains-1:0] pending_wide;
+  logic [FlightW-1:0] flight;
+  logic [MaxChains-1:0] wide_before;
+  logic [MaxChains-1:0] partner_before;
+  logic [NumChains-1:0] sched_flight;
   // Chains at or above NumChains never change
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MaxChains-1:0] tx_change_all;
@@ -184,6 +201,17 @@ module mtp_cfg
   logic commit_write;
   commit_result_e commit_result;
   logic [ChainIdxW-1:0] commit_refuse_chain;
+  mode_cause_t commit_cause;
+  // Only the enables, the bank selects and the adaptation enable are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  mtp_cfg_t snapshot_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MaxChains-1:0] mode_change;
+  mode_cause_t [MaxChains-1:0] mode_causes;
+  logic [MaxChains-1:0] mode_clear;
+  logic [MaxChains-1:0] partner;
+  logic job_write;
+  logic job_refused;
   logic import_write;
   import_result_e import_result;
   mtp_import_target_e import_target;
@@ -247,7 +275,9 @@ module mtp_cfg
       event_chain
   ) && (32'(event_index) < EventsPerChain);
   assign in_shared = aligned && (region == RegionShadow) && shared_word_mapped(word);
-  assign mapped = in_chain || in_global || in_command || in_event || in_shared || adapt_hit;
+  assign in_pair = aligned && (region == RegionShadow) && (word == WordPairCtrl);
+  assign mapped = in_chain || in_global || in_command || in_event || in_shared || in_pair ||
+      adapt_hit;
 
   // Read view
   always_comb begin
@@ -260,6 +290,10 @@ module mtp_cfg
       read_only  = adapt_read_only;
     end else if (in_shared) begin
       read_value = shared_read({shadow_q.obs, shadow_q.adapt, shadow_q.arb}, word);
+    end else if (in_pair) begin
+      for (int pair = 0; pair < int'(Pairs); pair++) begin
+        read_value[pair] = shadow_q.chain[2*pair].wide;
+      end
     end else if (in_event) begin
       read_value[15:0] = event_count;
     end else if (in_global) begin
@@ -275,6 +309,7 @@ module mtp_cfg
           read_value[1]   = commit_busy;
           read_value[6:4] = commit_reason_q;
           read_value[9:8] = commit_chain_q;
+          read_value[16:12] = mode_cause_q;
           read_only       = 1'b1;
         end
         WordStrobeCount: begin
@@ -373,27 +408,76 @@ module mtp_cfg
     end
   end
 
-  // Commit check on the snapshot of the access cycle. A chain that starts to adapt hands
+  // Mode changes and their causes. The capture chain is the one the observation path
+  // took, which ignores a start while it is busy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_chain_q <= '0;
+    end else if (cmd.cap_start && !cmd_status.cap_busy) begin
+      cap_chain_q <= cmd.cap_chain;
+    end
+  end
+
+  assign snapshot_view = follow_lead(snapshot, NumChains);
+
+  always_comb begin
+    mode_change = '0;
+    mode_causes = '0;
+    partner = '0;
+    partner_before = '0;
+    for (int ch = 0; ch < int'(PairChains); ch++) begin
+      mode_change[ch] = snapshot.chain[ch].wide != cfg.chain[ch].wide;
+      partner[ch] = ((ch % 2) == 1) && cfg.chain[ch].wide;
+      partner_before[ch] = ((ch % 2) == 1) && wide_before[ch];
+      mode_causes[ch].enable = cfg.chain[ch].enable || snapshot_view.chain[ch].enable;
+      mode_causes[ch].job = sched_flight[ch] || lut_bank_own[ch] ||
+          (job_busy && (job_chain == ChainIdxW'(ch)));
+      mode_causes[ch].capture = (cmd_status.cap_busy && (cap_chain_q == ChainIdxW'(ch))) ||
+          (cmd.cap_start && (cmd.cap_chain == ChainIdxW'(ch)));
+      mode_causes[ch].trial = coef_status[ch].trial;
+      mode_causes[ch].import_busy = imp_busy && (cmd_q.imp_chain == ChainIdxW'(ch));
+    end
+  end
+
+  // Commit check on the snapshot of the access cycle, a mode change first and then the
+  // banks of every chain as the units will see them. A chain that starts to adapt hands
   // its lut_bank to the manager as the last good bank, so that bank must be valid even in
   // bypass.
   always_comb begin
     commit_result = CommitAccepted;
     commit_refuse_chain = '0;
+    commit_cause = '0;
     if (commit_pending) begin
       commit_result = CommitPending;
     end else begin
+      for (int ch = 0; ch < int'(PairChains); ch++) begin
+        if ((commit_result == CommitAccepted) && mode_change[ch] && (mode_causes[ch] != '0)) begin
+          commit_result = CommitModeChange;
+          commit_refuse_chain = ChainIdxW'(ch);
+          commit_cause = mode_causes[ch];
+        end
+      end
+
+      // A wide chain does not adapt in this release
+      for (int ch = 0; ch < int'(PairChains); ch += 2) begin
+        if ((commit_result == CommitAccepted) && snapshot.chain[ch].wide &&
+            snapshot.chain[ch].adapt.enable) begin
+          commit_result = CommitWideAdapt;
+          commit_refuse_chain = ChainIdxW'(ch);
+        end
+      end
       for (int unsigned ch = 0; ch < NumChains; ch++) begin
         if (commit_result == CommitAccepted) begin
-          if ((snapshot.chain[ch].enable && (snapshot.chain[ch].cfr.stages != '0) &&
-               !pulse_valid[ch][snapshot.chain[ch].cfr.pulse_bank]) ||
-              pulse_importing[ch][snapshot.chain[ch].cfr.pulse_bank]) begin
+          if ((snapshot_view.chain[ch].enable && (snapshot_view.chain[ch].cfr.stages != '0) &&
+               !pulse_valid[ch][snapshot_view.chain[ch].cfr.pulse_bank]) ||
+              pulse_importing[ch][snapshot_view.chain[ch].cfr.pulse_bank]) begin
             commit_result = CommitPulseInvalid;
             commit_refuse_chain = ChainIdxW'(ch);
-          end else if ((((snapshot.chain[ch].enable && !snapshot.chain[ch].dpd.bypass) ||
-                         (adapts(snapshot.chain[ch]) && !adapts(cfg.chain[ch]))) &&
-                        !lut_valid[ch][snapshot.chain[ch].dpd.lut_bank]) ||
-                       lut_importing[ch][snapshot.chain[ch].dpd.lut_bank] ||
-                       (table_importing[ch] && snapshot.chain[ch].adapt.enable)) begin
+          end else if ((((snapshot_view.chain[ch].enable && !snapshot_view.chain[ch].dpd.bypass) ||
+                         (adapts(snapshot_view.chain[ch]) && !adapts(cfg.chain[ch]))) &&
+                        !lut_valid[ch][snapshot_view.chain[ch].dpd.lut_bank]) ||
+                       lut_importing[ch][snapshot_view.chain[ch].dpd.lut_bank] ||
+                       (table_importing[ch] && snapshot_view.chain[ch].adapt.enable)) begin
             commit_result = CommitLutInvalid;
             commit_refuse_chain = ChainIdxW'(ch);
           end
@@ -404,6 +488,11 @@ module mtp_cfg
 
   assign commit_write = in_global && (word == WordCommit) && write_q && strb_q[0] && wdata_q[0];
   assign take = access && commit_write && (commit_result == CommitAccepted);
+  assign mode_clear = take ? mode_change : '0;
+
+  // A job request for the partner of a wide pair is refused
+  assign job_write = adapt_hit && (word == WordAdaptJob) && write_q && strb_q[0];
+  assign job_refused = job_write && partner[wdata_q[ChainIdxW-1:0]];
 
   // Import check
   assign import_target = mtp_import_target_e'(wdata_q[1:0]);
@@ -414,7 +503,7 @@ module mtp_cfg
 
   // Error response, driven from registered request copies and state
   assign pslverr = sel_q && (!mapped || (write_q && read_only) ||
-                             (commit_write && (commit_result != CommitAccepted)) ||
+                             (commit_write && (commit_result != CommitAccepted)) || job_refused ||
                              (import_write && (import_result != ImportAccepted)));
   assign prdata = read_value;
 
@@ -428,6 +517,11 @@ module mtp_cfg
       end else if (do_write && in_shared) begin
         {shadow_q.obs, shadow_q.adapt, shadow_q.arb} <=
             shared_write({shadow_q.obs, shadow_q.adapt, shadow_q.arb}, word, merged);
+      end else if (do_write && in_pair) begin
+        for (int pair = 0; pair < int'(Pairs); pair++) begin
+          shadow_q.chain[2*pair].wide   <= merged[pair];
+          shadow_q.chain[2*pair+1].wide <= merged[pair];
+        end
       end
 
       // The manager's write-back wins over a software write of the same field
@@ -442,11 +536,24 @@ module mtp_cfg
     if (!rst_n) begin
       commit_reason_q <= CommitAccepted;
       commit_chain_q  <= '0;
+      mode_cause_q    <= '0;
     end else if (access && commit_write) begin
       commit_reason_q <= commit_result;
       commit_chain_q  <= commit_refuse_chain;
+      mode_cause_q    <= commit_cause;
     end
   end
+
+  // Manager clear, in the clock after the accepted change
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_clear_q <= '0;
+    end else begin
+      coef_clear_q <= mode_clear[NumChains-1:0];
+    end
+  end
+
+  assign coef_clear = coef_clear_q;
 
   // Export refusal, held until the next export start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -467,6 +574,9 @@ module mtp_cfg
       .cfg(cfg),
       .bank_use(bank_use),
       .pending_adapt(pending_adapt),
+      .pending(commit_pending),
+      .pending_wide(pending_wide),
+      .mode_clear(mode_clear),
       .import_write(access && import_write),
       .import_target(import_target),
       .import_chain(import_chain),
@@ -607,7 +717,10 @@ module mtp_cfg
       .lut_writeback (lut_writeback),
       .bank_use      (bank_use),
       .tx_change     (tx_change_all),
-      .pending_adapt (pending_adapt)
+      .pending_adapt (pending_adapt),
+      .pending_wide  (pending_wide),
+      .flight        (flight),
+      .wide_before   (wide_before)
   );
 
   // Manager ports widened to every chain of the struct
@@ -658,13 +771,15 @@ module mtp_cfg
       .nmse_result       (nmse_result),
       .queued            (sched_queued),
       .cycles            (sched_cycles),
-      .job_request       (job_request),
+      .job_request       (job_request_raw),
       .job_request_chain (job_request_chain),
       .unfreeze          (unfreeze),
       .job_done          (job_done),
       .job_reject        (job_reject),
       .freeze_set        (freeze_set)
   );
+
+  assign job_request = job_request_raw && !job_refused;
 
   // The scheduler decides a clock ahead, so it must see a CAP_START write from its setup
   // cycle on. Otherwise its start could fall in the access cycle and the software start
@@ -702,6 +817,7 @@ module mtp_cfg
       .job_end_valid    (job_end_valid),
       .job_end_chain    (job_end_chain),
       .adapt_enable     (adapt_enable),
+      .in_flight        (sched_flight),
       .queued           (sched_queued),
       .cycles           (sched_cycles)
   );
@@ -712,6 +828,9 @@ module mtp_cfg
       .clk             (clk),
       .rst_n           (rst_n),
       .events          (events),
+      .partner         (partner),
+      .partner_before  (partner_before),
+      .flight          (flight),
       .cap_done        (cmd_status.cap_done),
       .cap_fail        (cmd_status.cap_fail),
       .exp_done        (cmd_status.exp_done),
@@ -765,6 +884,17 @@ module mtp_cfg
     assert property (@(posedge clk) disable iff (!rst_n)
       lut_bank_own[ch] && cfg.chain[ch].enable && !cfg.chain[ch].dpd.bypass |->
         lut_valid[ch][lut_bank_sel[ch]]);
+  end
+
+  // A mode change never meets a chain of its pair that transmits or adapts
+  for (genvar ch = 0; ch < PairChains; ch++) begin : g_mode_check
+    a_mode_change_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      mode_clear[ch] |-> (mode_causes[ch] == '0));
+
+    a_partner_not_adapting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      partner[ch] |-> !adapt_enable[ch] && !lut_bank_own[ch]);
   end
 
   a_no_start_in_cap_write :

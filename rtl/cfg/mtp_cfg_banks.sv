@@ -2,7 +2,8 @@
 // makes its bank invalid until the DMA unit reports the import done, and the
 // coefficient manager marks the bank it updates the same way. Imports are refused
 // while another one runs, into a selected bank, and for LUT entries and coefficients
-// while the chain adapts.
+// while the chain adapts or is the partner of a wide pair. The partner's LUT banks
+// follow the lead's while the pair is wide, because every LUT write reaches both.
 module mtp_cfg_banks
   import mtp_pkg::*;
   import mtp_cfg_reg_pkg::*;
@@ -22,6 +23,11 @@ module mtp_cfg_banks
     input mtp_bank_use_t                 bank_use,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          [MaxChains-1:0] pending_adapt,
+    input logic                          pending,
+    input logic          [MaxChains-1:0] pending_wide,
+
+    // Accepted change of a pair's wide bit, both chains of the pair
+    input logic [MaxChains-1:0] mode_clear,
 
     // IMP_START write in its access cycle, and the IMP_STATUS.REFUSED clear
     input  logic                               import_write,
@@ -61,22 +67,76 @@ module mtp_cfg_banks
   mtp_import_target_e imp_target_q;
   logic [ChainIdxW-1:0] imp_chain_q;
   logic imp_bank_q;
+  logic imp_mirror_q;
   import_result_e imp_reason_q;
   logic imp_refused_q;
   logic [MaxChains-1:0] adapting;
+  logic [MaxChains-1:0] partner;
+  logic [MaxChains-1:0] wide_partner;
+  logic [MaxChains-1:0] wide_pair;
+  logic [MaxChains-1:0] mode_pending;
+  logic [NumChains-1:0][1:0] write_begin;
+  logic [NumChains-1:0][1:0] write_end;
+  logic [MaxChains-1:0] own_all;
+  logic [MaxChains-1:0][1:0] begin_all;
+  logic [MaxChains-1:0][1:0] end_all;
+  logic import_mirror;
+  logic [ChainIdxW-1:0] import_other;
 
   function automatic logic chain_mapped(logic [ChainIdxW-1:0] chain);
     return 32'(chain) < NumChains;
   endfunction
 
+  // Wide pairs. The partner of a pair wide in cfg stands for the lead in every check, and
+  // one wide in cfg or the pending struct takes no LUT or coefficient import.
+  always_comb begin
+    partner = '0;
+    wide_partner = '0;
+    wide_pair = '0;
+    mode_pending = '0;
+    for (int ch = 0; ch < 2 * int'(pair_count(NumChains)); ch++) begin
+      partner[ch] = ((ch % 2) == 1) && cfg.chain[ch].wide;
+      wide_pair[ch] = cfg.chain[ch].wide || pending_wide[ch];
+      wide_partner[ch] = ((ch % 2) == 1) && wide_pair[ch];
+      mode_pending[ch] = pending && (pending_wide[ch] != cfg.chain[ch].wide);
+    end
+  end
+
   // A chain adapts while enabled in cfg or the pending struct, owned or in a job
+  always_comb begin
+    own_all = '0;
+    begin_all = '0;
+    end_all = '0;
+    own_all[NumChains-1:0] = lut_bank_own;
+    begin_all[NumChains-1:0] = lut_write_begin;
+    end_all[NumChains-1:0] = lut_write_end;
+  end
+
   always_comb begin
     adapting = '0;
     for (int unsigned ch = 0; ch < NumChains; ch++) begin
-      adapting[ch] = cfg.chain[ch].adapt.enable || pending_adapt[ch] || lut_bank_own[ch] ||
-          (job_busy && (job_chain == ChainIdxW'(ch)));
+      logic [ChainIdxW-1:0] owner;
+      owner = ChainIdxW'(partner[ch] ? ch - 1 : ch);
+      adapting[ch] = cfg.chain[ch].adapt.enable || pending_adapt[ch] || own_all[owner] ||
+          (job_busy && (job_chain == owner));
     end
   end
+
+  // Manager updates, the lead's reaching its partner
+  always_comb begin
+    for (int unsigned ch = 0; ch < NumChains; ch++) begin
+      logic [ChainIdxW-1:0] owner;
+      owner = ChainIdxW'(partner[ch] ? ch - 1 : ch);
+      write_begin[ch] = begin_all[owner];
+      write_end[ch] = end_all[owner];
+    end
+  end
+
+  assign import_other = {import_chain[ChainIdxW-1:1], !import_chain[0]};
+
+  // A LUT import to the lead of a pair wide in cfg also writes the partner
+  assign import_mirror = (import_target == ImportLut) && !import_chain[0] &&
+      (32'(import_chain) + 1 < 2 * pair_count(NumChains)) && cfg.chain[import_chain].wide;
 
   // Import check
   always_comb begin
@@ -87,6 +147,9 @@ module mtp_cfg_banks
       import_result = ImportBadTarget;
     end else if (imp_busy_q) begin
       import_result = ImportInFlight;
+    end else if ((import_target != ImportPulse) &&
+                 (wide_partner[import_chain] || mode_pending[import_chain])) begin
+      import_result = ImportWide;
     end else if (((import_target == ImportPulse) &&
                   bank_use.pulse_selected[import_chain][import_bank]) ||
                  ((import_target == ImportLut) &&
@@ -107,6 +170,7 @@ module mtp_cfg_banks
       imp_target_q  <= ImportPulse;
       imp_chain_q   <= '0;
       imp_bank_q    <= 1'b0;
+      imp_mirror_q  <= 1'b0;
       imp_reason_q  <= ImportAccepted;
       imp_refused_q <= 1'b0;
     end else begin
@@ -123,21 +187,40 @@ module mtp_cfg_banks
         imp_target_q <= import_target;
         imp_chain_q  <= import_chain;
         imp_bank_q   <= import_bank;
+        imp_mirror_q <= import_mirror;
         if (import_target == ImportPulse) pulse_valid_q[import_chain][import_bank] <= 1'b0;
         if (import_target == ImportLut) lut_valid_q[import_chain][import_bank] <= 1'b0;
+        if (import_mirror) lut_valid_q[import_chain+1'b1][import_bank] <= 1'b0;
+
+        // A wide pulse bank that reads valid in both halves starts over in both, so it
+        // reads valid again only once both halves have been imported
+        if ((import_target == ImportPulse) && wide_pair[import_chain] &&
+            pulse_valid_q[import_other][import_bank] &&
+            pulse_valid_q[import_chain][import_bank]) begin
+          pulse_valid_q[import_other][import_bank] <= 1'b0;
+        end
       end else if (imp_busy_q && (imp_done || imp_error)) begin
         imp_busy_q <= 1'b0;
         if (imp_done && !imp_error) begin
           if (imp_target_q == ImportPulse) pulse_valid_q[imp_chain_q][imp_bank_q] <= 1'b1;
           if (imp_target_q == ImportLut) lut_valid_q[imp_chain_q][imp_bank_q] <= 1'b1;
+          if (imp_mirror_q) lut_valid_q[imp_chain_q+1'b1][imp_bank_q] <= 1'b1;
         end
       end
 
       // Updates of the coefficient manager, never into a bank being imported
       for (int unsigned ch = 0; ch < NumChains; ch++) begin
         for (int unsigned b = 0; b < 2; b++) begin
-          if (lut_write_begin[ch][b]) lut_valid_q[ch][b] <= 1'b0;
-          else if (lut_write_end[ch][b]) lut_valid_q[ch][b] <= 1'b1;
+          if (write_begin[ch][b]) lut_valid_q[ch][b] <= 1'b0;
+          else if (write_end[ch][b]) lut_valid_q[ch][b] <= 1'b1;
+        end
+      end
+
+      // A change of mode leaves nothing valid in either half, whichever way it goes
+      for (int unsigned ch = 0; ch < NumChains; ch++) begin
+        if (mode_clear[ch]) begin
+          pulse_valid_q[ch] <= '0;
+          lut_valid_q[ch]   <= '0;
         end
       end
     end
@@ -214,6 +297,16 @@ module mtp_cfg_banks
   a_coef_import_not_adapting :
   assert property (@(posedge clk) disable iff (!rst_n)
     import_accept && (import_target != ImportPulse) |-> !adapting[import_chain]);
+
+  // The partner of a wide pair takes LUT entries only through its lead
+  a_no_partner_table_import :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    import_accept && (import_target != ImportPulse) |-> !wide_partner[import_chain]);
+
+  // A mode change is accepted only with no import of the pair in flight
+  a_mode_change_without_import :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    imp_busy_q |-> !mode_clear[imp_chain_q]);
 `endif
 
 endmodule

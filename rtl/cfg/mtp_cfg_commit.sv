@@ -3,7 +3,8 @@
 // pending struct, which moves into cfg on the next strobe with no marker in flight.
 // That strobe carries the marker, which then stays in flight for LatTotal + 8 clocks.
 // The coefficient manager may write a chain's LUT bank back into cfg and the pending
-// struct at any time, which is the only change of cfg away from a marker.
+// struct at any time, which is the only change of cfg away from a marker. Both structs
+// keep every chain's own fields, and cfg shows the partner of a wide pair the lead's.
 module mtp_cfg_commit
   import mtp_pkg::*;
 #(
@@ -29,7 +30,12 @@ module mtp_cfg_commit
     output logic          [         31:0] stamp,
     output mtp_bank_use_t                 bank_use,
     output logic          [MaxChains-1:0] tx_change,
-    output logic          [MaxChains-1:0] pending_adapt
+    output logic          [MaxChains-1:0] pending_adapt,
+    output logic          [MaxChains-1:0] pending_wide,
+
+    // Clocks of flight left and each chain's wide bit before the last marker
+    output logic          [mtp_cfg_reg_pkg::FlightW-1:0] flight,
+    output logic          [MaxChains-1:0] wide_before
 );
 
   localparam int unsigned StrobePeriod = 3;
@@ -38,8 +44,8 @@ module mtp_cfg_commit
   localparam logic [StrobePhaseW-1:0] PhaseLast = StrobePhaseW'(StrobePeriod - 1);
 
   // The launch cycle counts, so a marker keeps the counter busy for LatTotal + 9 clocks
-  localparam int unsigned FlightClocks = LatTotal + 9;
-  localparam int unsigned FlightW = $clog2(FlightClocks + 1);
+  localparam int unsigned FlightClocks = mtp_cfg_reg_pkg::FlightClocks;
+  localparam int unsigned FlightW = mtp_cfg_reg_pkg::FlightW;
   localparam logic [FlightW-1:0] FlightLast = FlightW'(1'b1);
 
   logic [StrobePhaseW-1:0] phase_q;
@@ -50,8 +56,14 @@ module mtp_cfg_commit
   logic pending_q;
   mtp_cfg_t pending_cfg_q;
   mtp_cfg_t cfg_q;
+  // The view of the pending struct feeds the bank use and the transmit comparison only
+  /* verilator lint_off UNUSEDSIGNAL */
+  mtp_cfg_t pending_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mtp_cfg_t cfg_view;
   logic [MaxChains-1:0] draining_pulse_q;
   logic [MaxChains-1:0] draining_lut_q;
+  logic [MaxChains-1:0] wide_before_q;
   logic launch;
   logic [MaxChains-1:0] tx_change_q;
 
@@ -84,6 +96,10 @@ module mtp_cfg_commit
     end
   end
 
+  // What the units see of each copy
+  assign pending_view = mtp_cfg_reg_pkg::follow_lead(pending_cfg_q, NumChains);
+  assign cfg_view = mtp_cfg_reg_pkg::follow_lead(cfg_q, NumChains);
+
   // Launch decided one clock ahead, so cfg is already new when marker is high
   assign launch = pending_q && (phase_q == PhaseLast) && (flight_q <= FlightLast);
 
@@ -115,20 +131,22 @@ module mtp_cfg_commit
       stamp_q          <= '0;
       draining_pulse_q <= '0;
       draining_lut_q   <= '0;
+      wide_before_q    <= '0;
       tx_change_q      <= '0;
     end else begin
       marker_q <= launch;
       for (int unsigned ch = 0; ch < MaxChains; ch++) begin
         tx_change_q[ch] <= launch && (ch < NumChains) &&
-            (tx_settings(pending_cfg_q.chain[ch]) != tx_settings(cfg_q.chain[ch]));
+            (tx_settings(pending_view.chain[ch]) != tx_settings(cfg_view.chain[ch]));
       end
       if (launch) begin
         cfg_q    <= pending_cfg_q;
         flight_q <= FlightW'(FlightClocks);
         stamp_q  <= strobe_count_q;
         for (int unsigned ch = 0; ch < MaxChains; ch++) begin
-          draining_pulse_q[ch] <= cfg_q.chain[ch].cfr.pulse_bank;
-          draining_lut_q[ch]   <= cfg_q.chain[ch].dpd.lut_bank;
+          draining_pulse_q[ch] <= cfg_view.chain[ch].cfr.pulse_bank;
+          draining_lut_q[ch]   <= cfg_view.chain[ch].dpd.lut_bank;
+          wide_before_q[ch]    <= cfg_q.chain[ch].wide;
         end
       end else if (flight_q != '0) begin
         flight_q <= flight_q - 1'b1;
@@ -141,37 +159,44 @@ module mtp_cfg_commit
     end
   end
 
-  // Bank use of the mapped chains
+  // Bank use of the mapped chains. The partner of a wide pair reads the lead's bank
+  // select from the manager.
   always_comb begin
     bank_use = '0;
     for (int unsigned ch = 0; ch < NumChains; ch++) begin
+      logic [ChainIdxW-1:0] owner;
+      owner = ChainIdxW'(((ch % 2) == 1 && cfg_q.chain[ch].wide) ? ch - 1 : ch);
       for (int unsigned b = 0; b < 2; b++) begin
         bank_use.pulse_selected[ch][b] =
-            (cfg_q.chain[ch].cfr.pulse_bank == 1'(b)) ||
-            (pending_q && (pending_cfg_q.chain[ch].cfr.pulse_bank == 1'(b)));
+            (cfg_view.chain[ch].cfr.pulse_bank == 1'(b)) ||
+            (pending_q && (pending_view.chain[ch].cfr.pulse_bank == 1'(b)));
         bank_use.lut_selected[ch][b] =
-            (cfg_q.chain[ch].dpd.lut_bank == 1'(b)) ||
-            (pending_q && (pending_cfg_q.chain[ch].dpd.lut_bank == 1'(b))) ||
-            (lut_owned[ch] && (lut_owned_bank[ch] == 1'(b)));
+            (cfg_view.chain[ch].dpd.lut_bank == 1'(b)) ||
+            (pending_q && (pending_view.chain[ch].dpd.lut_bank == 1'(b))) ||
+            (lut_owned[owner] && (lut_owned_bank[owner] == 1'(b)));
         bank_use.pulse_draining[ch][b] = busy && (draining_pulse_q[ch] == 1'(b));
         bank_use.lut_draining[ch][b] = busy && (draining_lut_q[ch] == 1'(b));
       end
     end
   end
 
-  assign cfg = cfg_q;
+  assign cfg = cfg_view;
   assign strobe = (phase_q == PhaseStrobe);
   assign marker = marker_q;
   assign pending = pending_q;
   assign busy = (flight_q != '0);
+  assign flight = flight_q;
+  assign wide_before = wide_before_q;
   assign strobe_count = strobe_count_q;
   assign stamp = stamp_q;
   assign tx_change = tx_change_q;
 
   always_comb begin
     pending_adapt = '0;
+    pending_wide  = '0;
     for (int unsigned ch = 0; ch < NumChains; ch++) begin
-      pending_adapt[ch] = pending_q && pending_cfg_q.chain[ch].adapt.enable;
+      pending_adapt[ch] = pending_q && pending_view.chain[ch].adapt.enable;
+      pending_wide[ch]  = pending_q && pending_cfg_q.chain[ch].wide;
     end
   end
 

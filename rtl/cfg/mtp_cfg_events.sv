@@ -1,7 +1,9 @@
 // Every transmit event of a mapped chain feeds a 16-bit saturating counter, and a
 // write to the counter clears it to the increment of that same cycle, so no event
-// is lost. Interrupt sources latch in a raw register, are cleared by writing 1 to
-// the status view, and drive irq through the enable mask.
+// is lost. A wide pair counts both halves on its lead, and each event follows a mode
+// change only once the marker has reached the unit that raises it. Interrupt sources
+// latch in a raw register, are cleared by writing 1 to the status view, and drive irq
+// through the enable mask.
 module mtp_cfg_events
   import mtp_pkg::*;
   import mtp_cfg_reg_pkg::*;
@@ -12,6 +14,9 @@ module mtp_cfg_events
     input logic rst_n,
 
     input mtp_event_t                 events,
+    input logic       [MaxChains-1:0] partner,
+    input logic       [MaxChains-1:0] partner_before,
+    input logic       [  FlightW-1:0] flight,
     input logic                       cap_done,
     input logic                       cap_fail,
     input logic                       exp_done,
@@ -44,10 +49,15 @@ module mtp_cfg_events
 
   localparam int unsigned CountW = 16;
   localparam logic [CountW:0] CountMax = {1'b0, {CountW{1'b1}}};
+  // Two halves of up to 3 each
+  localparam int unsigned IncrementW = 3;
 
   typedef logic [CountW-1:0] count_t;
 
-  logic [NumChains-1:0][EventsPerChain-1:0][1:0] increment;
+  logic [MaxChains-1:0][EventsPerChain-1:0][1:0] own;
+  logic [NumChains-1:0][EventsPerChain-1:0][IncrementW-1:0] increment;
+  logic [MaxChains-1:0][CarriersPerChain-1:0] underflow;
+  logic [EventsPerChain-1:0][MaxChains-1:0] counted_partner;
   count_t [NumChains-1:0][EventsPerChain-1:0] count_q;
   logic [IrqSources-1:0] raw_q;
   logic [IrqSources-1:0] enable_q;
@@ -55,20 +65,46 @@ module mtp_cfg_events
   logic [IrqSources-1:0] raw_clear;
   logic [IrqSources-1:0] enable_next;
 
-  // Increments per chain
+  // Increments of each chain's own events
   always_comb begin
+    own = '0;
     for (int unsigned ch = 0; ch < NumChains; ch++) begin
-      increment[ch] = '0;
-      increment[ch][EventUnderflow0] = {1'b0, events.underflow[ch][0]};
-      increment[ch][EventUnderflow1] = {1'b0, events.underflow[ch][1]};
-      increment[ch][EventSumSat] = {1'b0, events.sum_sat[ch]};
-      increment[ch][EventCfrMiss0] = {1'b0, events.cfr_miss[ch][0]};
-      increment[ch][EventCfrMiss1] = {1'b0, events.cfr_miss[ch][1]};
-      increment[ch][EventCfrMiss2] = {1'b0, events.cfr_miss[ch][2]};
-      increment[ch][EventClip] = {1'b0, events.clip[ch]};
-      increment[ch][EventHbSat] = {1'b0, events.hb_sat[ch]};
-      increment[ch][EventDpdSat] = events.dpd_sat[ch];
-      increment[ch][EventOutSat] = events.out_sat[ch];
+      own[ch][EventUnderflow0] = {1'b0, events.underflow[ch][0]};
+      own[ch][EventUnderflow1] = {1'b0, events.underflow[ch][1]};
+      own[ch][EventSumSat] = {1'b0, events.sum_sat[ch]};
+      own[ch][EventCfrMiss0] = {1'b0, events.cfr_miss[ch][0]};
+      own[ch][EventCfrMiss1] = {1'b0, events.cfr_miss[ch][1]};
+      own[ch][EventCfrMiss2] = {1'b0, events.cfr_miss[ch][2]};
+      own[ch][EventClip] = {1'b0, events.clip[ch]};
+      own[ch][EventHbSat] = {1'b0, events.hb_sat[ch]};
+      own[ch][EventDpdSat] = events.dpd_sat[ch];
+      own[ch][EventOutSat] = events.out_sat[ch];
+    end
+  end
+
+  // Mode of the samples behind each event. The flight counter starts at FlightClocks in
+  // the marker clock, so an event whose unit the marker has not reached yet still
+  // belongs to the mode before it.
+  always_comb begin
+    for (int unsigned e = 0; e < EventsPerChain; e++) begin
+      if (32'(flight) > FlightClocks - EventOffset[e]) counted_partner[e] = partner_before;
+      else counted_partner[e] = partner;
+    end
+  end
+
+  // The lead of a wide pair adds its partner's, and the partner counts nothing
+  always_comb begin
+    underflow = '0;
+    for (int unsigned ch = 0; ch < NumChains; ch++) begin
+      for (int unsigned e = 0; e < EventsPerChain; e++) begin
+        increment[ch][e] = IncrementW'(own[ch][e]);
+        if (counted_partner[e][ch]) increment[ch][e] = '0;
+        else if ((ch % 2 == 0) && counted_partner[e][ch+1]) begin
+          increment[ch][e] = IncrementW'(own[ch][e]) + IncrementW'(own[ch+1][e]);
+        end
+      end
+      underflow[ch][0] = increment[ch][EventUnderflow0] != '0;
+      underflow[ch][1] = increment[ch][EventUnderflow1] != '0;
     end
   end
 
@@ -110,7 +146,7 @@ module mtp_cfg_events
     raw_set = '0;
     for (int unsigned ch = 0; ch < NumChains; ch++) begin
       for (int unsigned c = 0; c < CarriersPerChain; c++) begin
-        raw_set[IrqUnderflow+ch*CarriersPerChain+c] = events.underflow[ch][c];
+        raw_set[IrqUnderflow+ch*CarriersPerChain+c] = underflow[ch][c];
       end
     end
     raw_set[IrqCapDone]  = cap_done;

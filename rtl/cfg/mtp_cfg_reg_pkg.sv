@@ -78,6 +78,7 @@ package mtp_cfg_reg_pkg;
   localparam word_idx_t WordChCfrStage0 = 6'h0e;
   localparam word_idx_t WordChCfrStage1 = 6'h0f;
   localparam word_idx_t WordChCfrStage2 = 6'h10;
+  localparam word_idx_t WordChCfrPulse = 6'h11;
   localparam word_idx_t WordChDpdCtrl = 6'h14;
   localparam word_idx_t WordChDpdCross = 6'h15;
   localparam word_idx_t WordChOutGain = 6'h18;
@@ -102,6 +103,7 @@ package mtp_cfg_reg_pkg;
   localparam word_idx_t WordObsDropLimit = 6'h04;
   localparam word_idx_t WordObsRatio = 6'h05;
   localparam word_idx_t WordObsDc = 6'h06;
+  localparam word_idx_t WordPairCtrl = 6'h08;
   localparam word_idx_t WordAdaptLagRange = 6'h10;
   localparam word_idx_t WordAdaptConfThreshold = 6'h11;
   localparam word_idx_t WordAdaptPivotThreshold = 6'h12;
@@ -144,14 +146,26 @@ package mtp_cfg_reg_pkg;
     CommitAccepted     = 3'd0,
     CommitPending      = 3'd1,
     CommitPulseInvalid = 3'd2,
-    CommitLutInvalid   = 3'd3
+    CommitLutInvalid   = 3'd3,
+    CommitModeChange   = 3'd4,
+    CommitWideAdapt    = 3'd5
   } commit_result_e;
+
+  // Why a mode change was refused, one bit each
+  typedef struct packed {
+    logic import_busy;
+    logic trial;
+    logic capture;
+    logic job;
+    logic enable;
+  } mode_cause_t;
 
   typedef enum logic [2:0] {
     ImportAccepted  = 3'd0,
     ImportInFlight  = 3'd1,
     ImportSelected  = 3'd2,
-    ImportBadTarget = 3'd3
+    ImportBadTarget = 3'd3,
+    ImportWide      = 3'd4
   } import_result_e;
 
   // Reset values
@@ -185,6 +199,40 @@ package mtp_cfg_reg_pkg;
   endfunction
 
   localparam mtp_cfg_t CfgReset = cfg_reset();
+
+  // A marker is in flight for its launch clock and LatTotal + 8 more
+  localparam int unsigned FlightClocks = LatTotal + 9;
+  localparam int unsigned FlightW = $clog2(FlightClocks + 1);
+
+  // Clocks from a marker to the unit that raises each event, where its counting follows
+  // the new mode
+  localparam int unsigned EventOffset[EventsPerChain] = '{
+      0,
+      0,
+      LatDuc,
+      LatDuc,
+      LatDuc + LatCfrStage,
+      LatDuc + 2 * LatCfrStage,
+      LatDuc + 3 * LatCfrStage,
+      LatDuc + LatCfr,
+      LatDuc + LatCfr + LatHb,
+      LatDuc + LatCfr + LatHb + LatDpd
+  };
+
+  // Pairs of a build, chains 2k and 2k + 1 both mapped
+  function automatic int unsigned pair_count(int unsigned chains);
+    return chains / 2;
+  endfunction
+
+  // The partner of a wide pair takes the lead's whole slice
+  function automatic mtp_cfg_t follow_lead(mtp_cfg_t cfg, int unsigned chains);
+    mtp_cfg_t view;
+    view = cfg;
+    for (int pair = 0; pair < int'(pair_count(chains)); pair++) begin
+      if (cfg.chain[2*pair].wide) view.chain[2*pair+1] = cfg.chain[2*pair];
+    end
+    return view;
+  endfunction
 
   // Byte-enable merge for a read-modify-write
   function automatic word_t merge_bytes(word_t old_value, word_t wdata,
@@ -229,7 +277,8 @@ package mtp_cfg_reg_pkg;
     case (word)
       WordChCtrl, WordChCar0Ctrl, WordChCar0Nco, WordChCar0Gain, WordChCar1Ctrl, WordChCar1Nco,
           WordChCar1Gain, WordChCfrCtrl, WordChCfrClip, WordChCfrStage0, WordChCfrStage1,
-          WordChCfrStage2, WordChDpdCtrl, WordChDpdCross, WordChOutGain, WordChOutRamp,
+          WordChCfrStage2, WordChCfrPulse, WordChDpdCtrl, WordChDpdCross, WordChOutGain,
+          WordChOutRamp,
           WordChOutCtrl, WordChOutAvgThreshold, WordChOutPeakThreshold, WordChAdaptCtrl,
           WordChAdaptInterval, WordChAdaptOrder:
       return 1'b1;
@@ -237,6 +286,8 @@ package mtp_cfg_reg_pkg;
     endcase
   endfunction
 
+  // The wide bit has a register of its own
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic word_t chain_read(mtp_chain_cfg_t chain, word_idx_t word);
     word_t value;
     value = '0;
@@ -255,6 +306,10 @@ package mtp_cfg_reg_pkg;
       WordChCfrStage0, WordChCfrStage1, WordChCfrStage2: begin
         value[15:0]  = chain.cfr.stage[word-WordChCfrStage0].threshold;
         value[18:16] = chain.cfr.stage[word-WordChCfrStage0].win_half;
+      end
+      WordChCfrPulse: begin
+        value[PulseHalfW-1:0]   = chain.cfr.pulse_half[0];
+        value[8+:PulseHalfW]    = chain.cfr.pulse_half[1];
       end
       WordChDpdCtrl: begin
         value[0]    = chain.dpd.bypass;
@@ -287,6 +342,7 @@ package mtp_cfg_reg_pkg;
     endcase
     return value;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic mtp_chain_cfg_t chain_write(mtp_chain_cfg_t chain, word_idx_t word,
                                                  word_t data);
@@ -305,6 +361,10 @@ package mtp_cfg_reg_pkg;
       WordChCfrStage0, WordChCfrStage1, WordChCfrStage2: begin
         chain.cfr.stage[word-WordChCfrStage0].threshold = data[15:0];
         chain.cfr.stage[word-WordChCfrStage0].win_half  = data[18:16];
+      end
+      WordChCfrPulse: begin
+        chain.cfr.pulse_half[0] = data[PulseHalfW-1:0];
+        chain.cfr.pulse_half[1] = data[8+:PulseHalfW];
       end
       WordChDpdCtrl: begin
         chain.dpd.bypass    = data[0];

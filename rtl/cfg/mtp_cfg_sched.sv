@@ -2,7 +2,8 @@
 // and due chains are served in round robin by starting a capture on the observation
 // path. A capture that kept its slot becomes a job for the coefficient manager through
 // a queue of one, and the chain stays busy until the manager ends that job. The job
-// carries a flag for any abort cause its chain met after the capture started.
+// carries a flag for any abort cause its chain met after the capture started. The
+// partner of a wide pair adapts as part of its lead, so it is never enabled here.
 module mtp_cfg_sched
   import mtp_pkg::*;
 #(
@@ -53,6 +54,7 @@ module mtp_cfg_sched
     input  logic [ChainIdxW-1:0] job_end_chain,
 
     output logic [NumChains-1:0] adapt_enable,
+    output logic [NumChains-1:0] in_flight,
     output logic                 queued,
     output logic [         31:0] cycles
 );
@@ -107,7 +109,9 @@ module mtp_cfg_sched
         sum = sum + OrderSumW'(cfg.chain[ch].adapt.order[b]);
       end
       orders_ok[ch] = (sum != '0) && (sum <= MaxOrderSum);
-      adapt_enable[ch] = cfg.chain[ch].enable && cfg.chain[ch].adapt.enable;
+      adapt_enable[ch] = cfg.chain[ch].enable && cfg.chain[ch].adapt.enable &&
+          !(((ch % 2) == 1) && (ch < 2 * mtp_cfg_reg_pkg::pair_count(NumChains)) &&
+            cfg.chain[ch].wide);
       // The timer is loaded in the clock after the enable rises, so that clock is not due
       ready_chain[ch] = adapt_enable[ch] && enable_q[ch] && !frozen[ch] && !pa_fault[ch] &&
           !flight_q[ch] && orders_ok[ch];
@@ -244,6 +248,7 @@ module mtp_cfg_sched
     end
   end
 
+  assign in_flight = flight_q;
   assign job_valid = queue_valid_q;
   assign job = queue_q;
   assign queued = queue_valid_q;

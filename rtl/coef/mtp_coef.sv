@@ -20,6 +20,7 @@ module mtp_coef
     input logic           [NumChains-1:0]      tx_change,
     input logic           [NumChains-1:0]      pa_fault,
     input logic           [NumChains-1:0]      unfreeze,
+    input logic           [NumChains-1:0]      clear,
     input mtp_fp_t                             judge_scatter,
 
     input  logic     job_valid,
@@ -97,6 +98,7 @@ module mtp_coef
   logic [MaxChains-1:0] tx_change_all;
   logic [MaxChains-1:0] pa_fault_all;
   logic [MaxChains-1:0] unfreeze_all;
+  logic [MaxChains-1:0] clear_all;
   logic [MaxChains-1:0] lut_bank_own_all;
   logic [MaxChains-1:0] lut_bank_sel_all;
   logic [MaxChains-1:0] lut_bank_writeback_all;
@@ -112,6 +114,7 @@ module mtp_coef
     tx_change_all = '0;
     pa_fault_all = '0;
     unfreeze_all = '0;
+    clear_all = '0;
     adapt_enable_all[NumChains-1:0] = adapt_enable;
     mu_all[NumChains-1:0] = mu;
     basis_all[NumChains-1:0] = basis;
@@ -119,6 +122,7 @@ module mtp_coef
     tx_change_all[NumChains-1:0] = tx_change;
     pa_fault_all[NumChains-1:0] = pa_fault;
     unfreeze_all[NumChains-1:0] = unfreeze;
+    clear_all[NumChains-1:0] = clear;
   end
 
   assign lut_bank_own = lut_bank_own_all[NumChains-1:0];
@@ -197,6 +201,7 @@ module mtp_coef
       .tx_change          (tx_change_all),
       .pa_fault           (pa_fault_all),
       .unfreeze           (unfreeze_all),
+      .clear              (clear_all),
       .job_valid          (job_valid),
       .job_ready          (job_ready),
       .job                (job),
@@ -462,6 +467,7 @@ module mtp_coef
       .clk                (clk),
       .rst_n              (rst_n),
       .good_set           (good_set),
+      .clear              (clear_all),
       .init_done          (store_ready),
       .eng_rd_en          (damp_step ? damp_rd_en : lut_rd_en),
       .eng_rd_chain       (job_chain),

@@ -2,7 +2,9 @@
 // trial, measurement, hold, rejects, freeze and counters. The job controller
 // reports what happened to the job's chain (verdict, swap, end), and the
 // chain events (enable, PA fault, transmit change, unfreeze) are applied
-// after it in the same clock, so an event always wins over the job.
+// after it in the same clock, so an event always wins over the job. A clear
+// from a change of the pair's mode drops the chain back to its reset banks
+// and baseline, keeping the reject count, the freeze and the counters.
 module mtp_coef_chains
   import mtp_pkg::*;
 #(
@@ -16,6 +18,7 @@ module mtp_coef_chains
     input logic [NumChains-1:0] tx_change,
     input logic [NumChains-1:0] pa_fault,
     input logic [NumChains-1:0] unfreeze,
+    input logic [NumChains-1:0] clear,
 
     // Job's chain and what happened to it
     input logic         [ChainIdxW-1:0] chain,
@@ -257,6 +260,26 @@ module mtp_coef_chains
         if (unfreeze[c]) begin
           frozen_q[c]  <= 1'b0;
           rejects_q[c] <= '0;
+        end
+
+        // Mode change of the pair
+        if (clear[c]) begin
+          base_q[c] <= 1'b0;
+          meas_q[c] <= 1'b0;
+          trial_q[c] <= 1'b0;
+          hold_q[c] <= 1'b0;
+          active_bank_q[c] <= 1'b0;
+          good_bank_q[c] <= 1'b0;
+          good_set_q[c] <= 1'b0;
+          base_mean_q[c] <= '0;
+          base_sum_q[c] <= '0;
+          base_var_q[c] <= '0;
+          base_count_q[c] <= '0;
+          trial_sum_q[c] <= '0;
+          trial_var_q[c] <= '0;
+          trial_count_q[c] <= '0;
+          meas_x_q[c] <= '0;
+          meas_var_q[c] <= '0;
         end
       end
     end

@@ -19,6 +19,7 @@ module mtp_coef_ctrl
     input logic           [NumChains-1:0] tx_change,
     input logic           [NumChains-1:0] pa_fault,
     input logic           [NumChains-1:0] unfreeze,
+    input logic           [NumChains-1:0] clear,
 
     input  logic     job_valid,
     output logic     job_ready,
@@ -509,6 +510,7 @@ module mtp_coef_ctrl
       .tx_change          (tx_change),
       .pa_fault           (pa_fault),
       .unfreeze           (unfreeze),
+      .clear              (clear),
       .chain              (chain),
       .accept             (state_q == JobIdle && job_valid && job_ready),
       .accept_chain       (job.chain),

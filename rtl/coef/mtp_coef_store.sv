@@ -4,7 +4,8 @@
 // set has an engine copy and a register copy, written together, because the
 // register read port has no handshake and must never wait. After reset all
 // words are written once (identity at index 0), and until then the store
-// refuses imports and reads back the identity.
+// refuses imports and reads back the identity. A chain clear rewrites that
+// chain's words the same way, yielding to engine writes, and holds imports off.
 module mtp_coef_store
   import mtp_pkg::*;
 #(
@@ -13,6 +14,7 @@ module mtp_coef_store
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic [NumChains-1:0] good_set,
+    input  logic [NumChains-1:0] clear,
     output logic                 init_done,
 
     // Engine read and write, set 0 last good and 1 trial
@@ -67,6 +69,54 @@ module mtp_coef_store
 
   assign init_done = !init_busy_q;
 
+  // Chain clear sweeps, one chain at a time, the lowest waiting one first
+  logic [NumChains-1:0] clear_pending_q;
+  logic clear_active_q;
+  logic [ChainIdxW-1:0] clear_chain_q;
+  logic [CoefIdxW-1:0] clear_index_q;
+  logic [ChainIdxW-1:0] clear_next;
+  logic clear_busy;
+  logic clear_write;
+
+  always_comb begin
+    clear_next = '0;
+    for (int c = NumChains - 1; c >= 0; c--) begin
+      if (clear_pending_q[c]) clear_next = ChainIdxW'(c);
+    end
+  end
+
+  assign clear_busy  = |clear_pending_q;
+  assign clear_write = clear_active_q && !init_busy_q && !eng_wr_en;
+
+  // A new clear of the chain under way restarts it, so every word is written after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_pending_q <= '0;
+      clear_active_q  <= 1'b0;
+      clear_chain_q   <= '0;
+      clear_index_q   <= '0;
+    end else begin
+      if (!clear_active_q && clear_busy) begin
+        clear_active_q <= 1'b1;
+        clear_chain_q  <= clear_next;
+        clear_index_q  <= '0;
+      end else if (clear_write) begin
+        clear_index_q <= clear_index_q + 1'b1;
+        if (clear_index_q == '1) begin
+          clear_active_q <= 1'b0;
+          clear_pending_q[clear_chain_q] <= 1'b0;
+        end
+      end
+      if (clear_active_q && clear[clear_chain_q]) begin
+        clear_active_q <= 1'b1;
+        clear_index_q  <= '0;
+      end
+      for (int c = 0; c < NumChains; c++) begin
+        if (clear[c]) clear_pending_q[c] <= 1'b1;
+      end
+    end
+  end
+
   function automatic mtp_cfp_t identity_word(logic [CoefIdxW-1:0] index);
     identity_word.re = (index == '0) ? FpOne : '0;
     identity_word.im = '0;
@@ -81,7 +131,7 @@ module mtp_coef_store
   logic wr_phys;
 
   // Only the chain whose job reads its last good set holds its imports off
-  assign coef_wr_ready = init_done && !eng_wr_en
+  assign coef_wr_ready = init_done && !eng_wr_en && !clear_busy
       && !(coef_wr_block && coef_wr.chain == coef_wr_block_chain);
   assign import_fire = coef_wr_valid && coef_wr_ready;
   assign import_in_range = coef_wr.index < CoefIdxW'(MaxCoefs);
@@ -100,6 +150,10 @@ module mtp_coef_store
       wr_en[wr_phys] = 1'b1;
       wr_addr = {eng_wr_chain, eng_wr_index};
       wr_data = eng_wr_data;
+    end else if (clear_write) begin
+      wr_en   = '1;
+      wr_addr = {clear_chain_q, clear_index_q};
+      wr_data = identity_word(clear_index_q);
     end else if (import_fire && import_in_range) begin
       wr_phys = good_set[coef_wr.chain];
       wr_en[wr_phys] = 1'b1;
@@ -170,6 +224,9 @@ module mtp_coef_store
 
   assert property (@(posedge clk) disable iff (!rst_n) !(eng_rd_en && init_busy_q))
   else $error("mtp_coef_store: engine read during the initialization sweep");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(import_fire && clear_write))
+  else $error("mtp_coef_store: import write during a chain clear");
 
   assert property (@(posedge clk) disable iff (!rst_n) eng_wr_en |-> eng_wr_index < CoefIdxW'(MaxCoefs))
   else $error("mtp_coef_store: engine write beyond the last coefficient");

@@ -209,6 +209,7 @@ module mtp_dfe
   mtp_cmd_t        cmd;
   mtp_cmd_status_t cmd_status;
   mtp_bank_use_t   bank_use;
+  logic            [NumChains-1:0] coef_clear;
 
   mtp_cfg #(
       .NumChains(NumChains)
@@ -263,7 +264,8 @@ module mtp_dfe
       .lut_bank_sel      (lut_bank_sel),
       .lut_bank_writeback(lut_bank_writeback),
       .lut_write_begin   (lut_write_begin),
-      .lut_write_end     (lut_write_end)
+      .lut_write_end     (lut_write_end),
+      .coef_clear        (coef_clear)
   );
 
   // Transmit chains
@@ -666,6 +668,7 @@ module mtp_dfe
       .tx_change         (tx_change),
       .pa_fault          (pa_fault_latched),
       .unfreeze          (unfreeze),
+      .clear             (coef_clear),
       .judge_scatter     (cfg.adapt.judge_scatter),
       .job_valid         (job_valid),
       .job_ready         (job_ready),

@@ -113,6 +113,7 @@ module mtp_fv_coef_jobs
       .tx_change         (tx_change),
       .pa_fault          (pa_fault),
       .unfreeze          (unfreeze),
+      .clear             ('0),
       .judge_scatter     (judge_scatter),
       .job_valid         (job_valid),
       .job_ready         (job_ready),

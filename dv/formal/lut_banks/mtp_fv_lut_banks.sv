@@ -131,6 +131,7 @@ module mtp_fv_lut_banks
       .tx_change         (tx_change_q),
       .pa_fault          (pa_fault),
       .unfreeze          (unfreeze),
+      .clear             ('0),
       .judge_scatter     (judge_scatter),
       .job_valid         (job_valid),
       .job_ready         (),

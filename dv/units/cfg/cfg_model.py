@@ -17,12 +17,27 @@ COUNT_MAX = 0xFFFF
 COMMIT_PENDING = 1
 COMMIT_PULSE = 2
 COMMIT_LUT = 3
+COMMIT_MODE = 4
+COMMIT_WIDE_ADAPT = 5
 IMPORT_IN_FLIGHT = 1
 IMPORT_SELECTED = 2
 IMPORT_BAD = 3
+IMPORT_WIDE = 4
 TARGET_PULSE = 0
 TARGET_LUT = 1
 TARGET_COEF = 2
+
+# Causes of a refused mode change, bit order of COMMIT_STATUS.MODE_CAUSE
+CAUSE_ENABLE = 1
+CAUSE_JOB = 2
+CAUSE_CAPTURE = 4
+CAUSE_TRIAL = 8
+CAUSE_IMPORT = 16
+
+# Clocks from a marker to the unit that raises each event, in EVENT_REGS order: carrier
+# ports, DUC output, the three CFR stage inputs, the clipper, the half-band filter, the
+# predistorter and the output stage
+EVENT_OFFSET = [0, 0, 16, 16, 16 + 192, 16 + 2 * 192, 16 + 3 * 192, 16 + 616, 16 + 632, 16 + 664]
 
 # Event counter order in a chain block, with the matching event field and index
 EVENT_REGS = [
@@ -124,10 +139,18 @@ class CfgModel:
         self.draining = None
         self.commit_reason = 0
         self.commit_chain = 0
+        self.mode_cause = 0
+        self.coef_clear = 0
+        # Chain of the capture running on the observation path
+        self.cap_chain = 0
+        # Committed struct before the last marker, for the events still in flight
+        self.before = self.committed
         self.pulse_valid = [[False, False] for _ in range(MAX_CHAINS)]
         self.lut_valid = [[False, False] for _ in range(MAX_CHAINS)]
         self.imp_busy = False
         self.imp_job = (0, 0, 0)
+        # A LUT import to the lead of a pair wide in cfg also covers the partner's bank
+        self.imp_mirror = False
         self.imp_reason = 0
         self.imp_refused = False
         self.exp_refused = False
@@ -178,7 +201,7 @@ class CfgModel:
         return {
             offset: word
             for offset, word in self.words.items()
-            if self.by_offset[offset][0].startswith(("CH_", "OBS_", "ADAPT_", "ARB_"))
+            if self.by_offset[offset][0].startswith(("CH_", "OBS_", "ADAPT_", "ARB_", "PAIR_"))
         }
 
     # Derived values
@@ -190,13 +213,49 @@ class CfgModel:
         reset = {self.offset(n, 0): r["reset"] for n, r in self.regs.items() if r["stride"]}
         return reset, 0
 
+    def pairs(self):
+        return self.num_chains // 2
+
+    def wide(self, snap, pair):
+        """Wide bit of a pair in a snapshot; absent pairs are never wide."""
+        if pair >= self.pairs():
+            return 0
+        return self.field(snap, "PAIR_CTRL", "WIDE") >> pair & 1
+
+    def is_partner(self, snap, chain):
+        return chain % 2 == 1 and bool(self.wide(snap, chain // 2))
+
+    def effective(self, snap, chain):
+        """A chain's effective slice: the partner of a wide pair takes the lead's."""
+        if self.is_partner(snap, chain):
+            return self.chain_words(snap, chain - 1)
+        return self.chain_words(snap, chain)
+
+    def chain_field(self, snap, chain, name, field):
+        words, index = self.effective(snap, chain)
+        return self.field(words, name, field, index)
+
     def pulse_bank(self, snap, chain):
-        words, index = self.chain_words(snap, chain)
-        return self.field(words, "CH_CFR_CTRL", "PULSE_BANK", index)
+        return self.chain_field(snap, chain, "CH_CFR_CTRL", "PULSE_BANK")
 
     def lut_bank(self, snap, chain):
-        words, index = self.chain_words(snap, chain)
-        return self.field(words, "CH_DPD_CTRL", "LUT_BANK", index)
+        return self.chain_field(snap, chain, "CH_DPD_CTRL", "LUT_BANK")
+
+    def adapts(self, snap, chain):
+        return bool(self.chain_field(snap, chain, "CH_CTRL", "ENABLE")
+                    and self.chain_field(snap, chain, "CH_ADAPT_CTRL", "ENABLE"))
+
+    def adapt_enable(self):
+        """adapt_enable output: masked for the partner of a pair wide in cfg."""
+        value = 0
+        for chain in range(self.num_chains):
+            if self.adapts(self.committed, chain) and not self.is_partner(self.committed, chain):
+                value |= 1 << chain
+        return value
+
+    def lead_of(self, snap, chain):
+        """Chain whose manager state stands for this chain's banks."""
+        return chain - 1 if self.is_partner(snap, chain) else chain
 
     def busy(self):
         return self.last_marker is not None and self.cycle <= self.last_marker + FLIGHT - 1
@@ -213,11 +272,15 @@ class CfgModel:
     def strobe_count(self):
         return 0 if self.cycle is None else ((self.cycle + 2) // 3) & 0xFFFFFFFF
 
-    def selected(self, kind, chain, bank):
+    def selected(self, kind, chain, bank, manager=None):
         pick = self.pulse_bank if kind == TARGET_PULSE else self.lut_bank
         hit = pick(self.committed, chain) == bank
         if self.pending is not None:
             hit = hit or pick(self.pending, chain) == bank
+        if kind == TARGET_LUT and manager is not None:
+            owner = self.lead_of(self.committed, chain)
+            if manager["lut_bank_own"] >> owner & 1 and (manager["lut_bank_sel"] >> owner & 1) == bank:
+                hit = True
         return hit
 
     def irq_enable(self):
@@ -229,12 +292,13 @@ class CfgModel:
         snap = self.committed if snap is None else snap
         p = Packer()
         for chain in reversed(range(MAX_CHAINS)):
-            words, n = self.chain_words(snap, chain)
+            words, n = self.effective(snap, chain)
 
             def f(name, field):
                 return self.field(words, name, field, n)
 
             p.put(1, f("CH_CTRL", "ENABLE"))
+            p.put(1, self.wide(snap, chain // 2) if chain < self.num_chains else 0)
             for car in reversed(range(CARRIERS)):
                 p.put(1, f(f"CH_CAR{car}_CTRL", "ENABLE"))
                 p.put(2, f(f"CH_CAR{car}_CTRL", "BW_CLASS"))
@@ -247,6 +311,8 @@ class CfgModel:
             p.put(1, f("CH_CFR_CTRL", "CLIP_ENABLE"))
             p.put(16, f("CH_CFR_CLIP", "THRESHOLD"))
             p.put(1, f("CH_CFR_CTRL", "PULSE_BANK"))
+            p.put(7, f("CH_CFR_PULSE", "HALF1"))
+            p.put(7, f("CH_CFR_PULSE", "HALF0"))
             p.put(1, f("CH_DPD_CTRL", "BYPASS"))
             p.put(1, f("CH_DPD_CTRL", "LUT_BANK"))
             p.put(8, f("CH_DPD_CTRL", "BRANCH_EN"))
@@ -309,14 +375,14 @@ class CfgModel:
             p.put(width, c[name])
         return p.value
 
-    def bank_use_value(self):
+    def bank_use_value(self, manager=None):
         groups = {"pulse_selected": 0, "pulse_draining": 0, "lut_selected": 0, "lut_draining": 0}
         for chain in range(self.num_chains):
             for bank in range(2):
                 bit = 1 << (2 * chain + bank)
                 if self.selected(TARGET_PULSE, chain, bank):
                     groups["pulse_selected"] |= bit
-                if self.selected(TARGET_LUT, chain, bank):
+                if self.selected(TARGET_LUT, chain, bank, manager):
                     groups["lut_selected"] |= bit
                 if self.busy() and self.draining is not None:
                     if self.draining[0][chain] == bank:
@@ -331,7 +397,8 @@ class CfgModel:
     def irq(self):
         return int(bool(self.irq_raw & self.irq_enable()))
 
-    def outputs(self):
+    def outputs(self, status=None):
+        manager = manager_inputs(status)
         return {
             "pready": int(self.pready()),
             "strobe": int(self.strobe()),
@@ -339,8 +406,10 @@ class CfgModel:
             "irq": self.irq(),
             "cfg": self.cfg_value(),
             "cmd": self.cmd_value(),
-            "bank_use": self.bank_use_value(),
+            "bank_use": self.bank_use_value(manager),
             "pa_clear": self.pa_clear,
+            "coef_clear": self.coef_clear,
+            "adapt_enable": self.adapt_enable(),
         }
 
     # APB view
@@ -360,6 +429,7 @@ class CfgModel:
             return (0x4D44 << 16) | (1 << 8) | self.num_chains, False
         if name == "COMMIT_STATUS":
             value = int(self.pending is not None) | (int(self.busy()) << 1)
+            value |= self.mode_cause << 12
             return value | (self.commit_reason << 4) | (self.commit_chain << 8), False
         if name == "STROBE_COUNT":
             return self.strobe_count(), False
@@ -408,57 +478,114 @@ class CfgModel:
         # Write-only trigger registers
         return 0, False
 
-    def commit_check(self):
+    def mode_causes(self, chain, status):
+        """MODE_CAUSE bits of one chain of a pair whose wide bit a commit changes."""
+        manager = manager_inputs(status)
+        causes = 0
+        if (self.chain_field(self.committed, chain, "CH_CTRL", "ENABLE")
+                or self.chain_field(self.words, chain, "CH_CTRL", "ENABLE")):
+            causes |= CAUSE_ENABLE
+        if (manager["in_flight"] >> chain & 1 or manager["lut_bank_own"] >> chain & 1
+                or (manager["job_busy"] and manager["job_chain"] == chain)):
+            causes |= CAUSE_JOB
+        cap_busy = status.get("cap_busy", 0) if status else 0
+        if (cap_busy and self.cap_chain == chain) or (
+                self.cmd["cap_start"] and self.cmd["cap_chain"] == chain):
+            causes |= CAUSE_CAPTURE
+        if manager["trial"] >> chain & 1:
+            causes |= CAUSE_TRIAL
+        if self.imp_busy and self.imp_job[1] == chain:
+            causes |= CAUSE_IMPORT
+        return causes
+
+    def mode_changes(self):
+        """Pairs whose wide bit differs between the shadow and the committed struct."""
+        return [pair for pair in range(self.pairs())
+                if self.wide(self.words, pair) != self.wide(self.committed, pair)]
+
+    def commit_check(self, status=None):
+        """(REASON, CHAIN, MODE_CAUSE) of a commit write in this cycle."""
         if self.pending is not None:
-            return COMMIT_PENDING, 0
+            return COMMIT_PENDING, 0, 0
+        for pair in self.mode_changes():
+            for chain in (2 * pair, 2 * pair + 1):
+                causes = self.mode_causes(chain, status)
+                if causes:
+                    return COMMIT_MODE, chain, causes
+        # A wide chain does not adapt in this release
+        for pair in range(self.pairs()):
+            if self.wide(self.words, pair) and self.field(self.words, "CH_ADAPT_CTRL", "ENABLE", 2 * pair):
+                return COMMIT_WIDE_ADAPT, 2 * pair, 0
+        snap = self.words
         for chain in range(self.num_chains):
-            enable = self.field(self.words, "CH_CTRL", "ENABLE", chain)
-            stages = self.field(self.words, "CH_CFR_CTRL", "STAGES", chain)
-            bypass = self.field(self.words, "CH_DPD_CTRL", "BYPASS", chain)
-            pulse = self.field(self.words, "CH_CFR_CTRL", "PULSE_BANK", chain)
-            lut = self.field(self.words, "CH_DPD_CTRL", "LUT_BANK", chain)
-            adapt = self.field(self.words, "CH_ADAPT_CTRL", "ENABLE", chain)
+            def f(name, field):
+                return self.chain_field(snap, chain, name, field)
+
+            enable = f("CH_CTRL", "ENABLE")
+            stages = f("CH_CFR_CTRL", "STAGES")
+            bypass = f("CH_DPD_CTRL", "BYPASS")
+            pulse = f("CH_CFR_CTRL", "PULSE_BANK")
+            lut = f("CH_DPD_CTRL", "LUT_BANK")
+            adapt = f("CH_ADAPT_CTRL", "ENABLE")
             if enable and stages and not self.pulse_valid[chain][pulse]:
-                return COMMIT_PULSE, chain
+                return COMMIT_PULSE, chain, 0
             if self.importing(TARGET_PULSE, chain, pulse):
-                return COMMIT_PULSE, chain
+                return COMMIT_PULSE, chain, 0
             # A chain that starts to adapt hands its bank to the manager, bypassed or not
-            committed, index = self.chain_words(self.committed, chain)
-            adapting = self.field(committed, "CH_CTRL", "ENABLE", index) and self.field(
-                committed, "CH_ADAPT_CTRL", "ENABLE", index)
+            adapting = self.adapts(self.committed, chain)
             if enable and (not bypass or (adapt and not adapting)) and not self.lut_valid[chain][lut]:
-                return COMMIT_LUT, chain
+                return COMMIT_LUT, chain, 0
             if self.importing(TARGET_LUT, chain, lut):
-                return COMMIT_LUT, chain
+                return COMMIT_LUT, chain, 0
             if adapt and self.imp_busy and self.imp_job[0] != TARGET_PULSE and self.imp_job[1] == chain:
-                return COMMIT_LUT, chain
-        return 0, 0
+                return COMMIT_LUT, chain, 0
+        return 0, 0, 0
 
     def importing(self, target, chain, bank):
         """The import in flight writes this bank, whatever the chain's settings."""
         return self.imp_busy and self.imp_job == (target, chain, bank)
 
-    def import_check(self, target, chain, bank):
+    def pair_wide_for_imports(self, pair):
+        """Wide in the committed or the occupied pending struct."""
+        if pair >= self.pairs():
+            return False
+        return bool(self.wide(self.committed, pair)
+                    or (self.pending is not None and self.wide(self.pending, pair)))
+
+    def import_check(self, target, chain, bank, status=None):
+        manager = manager_inputs(status)
         if target == 3 or chain >= self.num_chains:
             return IMPORT_BAD
         if self.imp_busy:
             return IMPORT_IN_FLIGHT
-        if target in (TARGET_PULSE, TARGET_LUT) and self.selected(target, chain, bank):
+        pair = chain // 2
+        if target != TARGET_PULSE and pair < self.pairs():
+            wide_now = self.wide(self.committed, pair)
+            wide_next = self.wide(self.pending, pair) if self.pending is not None else wide_now
+            if chain % 2 == 1 and (wide_now or wide_next):
+                return IMPORT_WIDE
+            if wide_next != wide_now:
+                return IMPORT_WIDE
+        if target in (TARGET_PULSE, TARGET_LUT) and self.selected(target, chain, bank, manager):
             return IMPORT_SELECTED
-        if target != TARGET_PULSE and self.adapting(chain):
+        if target != TARGET_PULSE and self.adapting(chain, manager):
             return IMPORT_SELECTED
         return 0
 
-    def adapting(self, chain):
-        """Adaptation enabled in the committed or the pending struct."""
+    def adapting(self, chain, manager=None):
+        """Adaptation enabled in the committed or the pending struct, or the manager busy
+        with the chain (with the lead for the partner of a wide pair)."""
+        manager = manager or manager_inputs(None)
         snaps = [self.committed] + ([self.pending] if self.pending is not None else [])
         for snap in snaps:
-            words, index = self.chain_words(snap, chain)
-            if self.field(words, "CH_ADAPT_CTRL", "ENABLE", index):
+            if self.chain_field(snap, chain, "CH_ADAPT_CTRL", "ENABLE"):
                 return True
-        return False
+        owner = self.lead_of(self.committed, chain)
+        if manager["lut_bank_own"] >> owner & 1:
+            return True
+        return bool(manager["job_busy"] and manager["job_chain"] == owner)
 
-    def write_error(self, addr, data, strb):
+    def write_error(self, addr, data, strb, status=None):
         """Error of a write in this cycle, without side effects."""
         hit = self.decode(addr)
         if hit is None:
@@ -467,15 +594,20 @@ class CfgModel:
         if all(f["access"] == "RO" for f in self.regs[name]["fields"].values()):
             return True
         if name == "COMMIT" and strb & 1 and data & 1:
-            return self.commit_check()[0] != 0
+            return self.commit_check(status)[0] != 0
         if name == "IMP_START" and strb & 1:
-            return self.import_check(data & 3, (data >> 4) & 3, (data >> 6) & 1) != 0
+            return self.import_check(data & 3, (data >> 4) & 3, (data >> 6) & 1, status) != 0
+        if name == "ADAPT_JOB" and strb & 1:
+            chain = data & 3
+            return chain < self.num_chains and self.is_partner(self.committed, chain)
         return False
 
     # Clock step
 
     def step(self, apb, events, status):
-        """Advance one clock. apb is None or (write, addr, data, strb) for a completing access."""
+        """Advance one clock. apb is None or (write, addr, data, strb) for a completing access.
+        status may also hold the manager inputs named in manager_inputs()."""
+        manager = manager_inputs(status)
         if self.cycle is None:
             self.cycle = 0
         nxt_cycle = self.cycle + 1
@@ -489,20 +621,31 @@ class CfgModel:
         pending = self.pending
         pending_cycle = self.pending_cycle
         commit_reason, commit_chain = self.commit_reason, self.commit_chain
+        mode_cause = self.mode_cause
+        coef_clear = 0
+        # The observation path takes a start only while idle
+        cap_chain = self.cap_chain
+        if self.cmd["cap_start"] and not status["cap_busy"]:
+            cap_chain = self.cmd["cap_chain"]
         imp_busy, imp_job = self.imp_busy, self.imp_job
+        imp_mirror = self.imp_mirror
         imp_reason, imp_refused = self.imp_reason, self.imp_refused
         pulse_valid = [list(v) for v in self.pulse_valid]
         lut_valid = [list(v) for v in self.lut_valid]
         accepted_import = False
         pa_clear = 0
 
-        if apb is not None and apb[0] and not self.write_error(*apb[1:]):
+        cleared_pairs = []
+        if apb is not None and apb[0] and not self.write_error(*apb[1:], status):
             _, addr, data, strb = apb
             name, chain = self.decode(addr)
             byte_mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
             fields = self.regs[name]["fields"]
             if self.is_stored(name):
                 mask = sum(f["mask"] for f in fields.values())
+                if name == "PAIR_CTRL":
+                    # Bits of pairs absent from the build read 0 and ignore writes
+                    mask &= (1 << self.pairs()) - 1
                 words[addr] = ((words[addr] & ~byte_mask) | (data & byte_mask)) & mask
             elif name == "IRQ_STATUS":
                 irq_clear = data & byte_mask
@@ -511,9 +654,10 @@ class CfgModel:
                     imp_refused = False
             elif strb & 1:
                 if name == "COMMIT" and data & 1:
+                    cleared_pairs = self.mode_changes()
                     pending = self.snapshot()
                     pending_cycle = self.cycle
-                    commit_reason, commit_chain = 0, 0
+                    commit_reason, commit_chain, mode_cause = 0, 0, 0
                 elif name == "CAP_START":
                     cmd.update(cap_start=1, cap_chain=data & 3)
                 elif name == "SLOT_RELEASE":
@@ -537,11 +681,20 @@ class CfgModel:
                     cmd.update(imp_start=1, imp_target=target, imp_chain=ichain, imp_bank=bank)
                     cmd["imp_addr"] = addr40
                     imp_busy, imp_job, imp_reason = True, (target, ichain, bank), 0
+                    imp_mirror = (target == TARGET_LUT and ichain % 2 == 0
+                                  and bool(self.wide(self.committed, ichain // 2)))
                     accepted_import = True
                     if target == TARGET_PULSE:
+                        # A wide pulse bank valid in both halves starts over in both
+                        other = ichain ^ 1
+                        if (self.pair_wide_for_imports(ichain // 2) and pulse_valid[ichain][bank]
+                                and pulse_valid[other][bank]):
+                            pulse_valid[other][bank] = False
                         pulse_valid[ichain][bank] = False
                     if target == TARGET_LUT:
                         lut_valid[ichain][bank] = False
+                        if imp_mirror:
+                            lut_valid[ichain + 1][bank] = False
                 elif name == "PA_CLEAR":
                     pa_clear = data & ((1 << self.num_chains) - 1)
                 elif name.startswith("EVT_"):
@@ -551,9 +704,9 @@ class CfgModel:
             hit = self.decode(addr)
             name = hit[0] if hit else None
             if name == "COMMIT":
-                commit_reason, commit_chain = self.commit_check()
+                commit_reason, commit_chain, mode_cause = self.commit_check(status)
             if name == "IMP_START":
-                imp_reason = self.import_check(data & 3, (data >> 4) & 3, (data >> 6) & 1)
+                imp_reason = self.import_check(data & 3, (data >> 4) & 3, (data >> 6) & 1, status)
                 imp_refused = True
 
         # Import end
@@ -565,12 +718,44 @@ class CfgModel:
                     pulse_valid[ichain][bank] = True
                 if target == TARGET_LUT:
                     lut_valid[ichain][bank] = True
+                    if self.imp_mirror:
+                        lut_valid[ichain + 1][bank] = True
 
-        # Counters
+        # Updates of the coefficient manager, the lead's acting on its partner too
+        for chain in range(self.num_chains):
+            source = self.lead_of(self.committed, chain)
+            for bank in range(2):
+                bit = 1 << (2 * source + bank)
+                if manager["lut_write_begin"] & bit:
+                    lut_valid[chain][bank] = False
+                elif manager["lut_write_end"] & bit:
+                    lut_valid[chain][bank] = True
+
+        # An accepted mode change invalidates every bank of the pair and clears the manager
+        for pair in cleared_pairs:
+            for chain in (2 * pair, 2 * pair + 1):
+                pulse_valid[chain] = [False, False]
+                lut_valid[chain] = [False, False]
+                coef_clear |= 1 << chain
+
+        # Counters, a wide pair counting both halves on the lead, each event in the mode
+        # of the struct that its unit is working under
+        def increment(field, sub, chain, index):
+            def raw(ch):
+                return events[field][ch] if sub is None else events[field][ch][sub]
+            snap = self.committed
+            if self.last_marker is not None and self.cycle - self.last_marker < EVENT_OFFSET[index]:
+                snap = self.before
+            if self.is_partner(snap, chain):
+                return 0
+            if chain % 2 == 0 and self.is_partner(snap, chain + 1):
+                return raw(chain) + raw(chain + 1)
+            return raw(chain)
+
         counts = [list(c) for c in self.counts]
         for chain in range(self.num_chains):
             for index, (_, field, sub) in enumerate(EVENT_REGS):
-                value = events[field][chain] if sub is None else events[field][chain][sub]
+                value = increment(field, sub, chain, index)
                 if counter_clear == (chain, index):
                     counts[chain][index] = value
                 else:
@@ -580,7 +765,7 @@ class CfgModel:
         raw_set = 0
         for chain in range(self.num_chains):
             for car in range(CARRIERS):
-                if events["underflow"][chain][car]:
+                if increment("underflow", car, chain, car):
                     raw_set |= 1 << (2 * chain + car)
         for bit, name in enumerate(IRQ_SOURCES):
             if status[name]:
@@ -622,6 +807,7 @@ class CfgModel:
                 [self.pulse_bank(self.committed, c) for c in range(MAX_CHAINS)],
                 [self.lut_bank(self.committed, c) for c in range(MAX_CHAINS)],
             )
+            self.before = self.committed
             committed = self.pending
             stamp = nxt_cycle // 3
             last_marker = nxt_cycle
@@ -638,7 +824,9 @@ class CfgModel:
             draining,
         )
         self.commit_reason, self.commit_chain = commit_reason, commit_chain
-        self.imp_busy, self.imp_job = imp_busy, imp_job
+        self.mode_cause, self.coef_clear = mode_cause, coef_clear
+        self.cap_chain = cap_chain
+        self.imp_busy, self.imp_job, self.imp_mirror = imp_busy, imp_job, imp_mirror
         self.imp_reason, self.imp_refused = imp_reason, imp_refused
         if exp_start_now:
             self.exp_refused = False
@@ -649,3 +837,13 @@ class CfgModel:
         self.irq_raw = irq_raw
         self.pa_clear = pa_clear
         self.cap = cap
+
+
+def manager_inputs(status):
+    """Inputs from the coefficient manager and the scheduler's flight, zero when absent."""
+    status = status or {}
+    return {
+        name: status.get(name, 0)
+        for name in ("lut_bank_own", "lut_bank_sel", "job_busy", "job_chain", "trial",
+                     "in_flight", "lut_write_begin", "lut_write_end")
+    }

@@ -15,6 +15,7 @@ from cfg_model import (
     Packer,
     parse_header,
 )
+from tb_cfg_sched import COEF_STATUS_FIELDS, pack
 
 CLOCK_PS = 2712
 
@@ -220,11 +221,12 @@ class Bench:
         dut.cmd_status.value = pack_status(status)
         dut.pa_status.value = status["pa_status"]
         dut.pa_fault_set.value = status["pa_fault_set"]
+        self.drive_manager(status)
 
         await ReadOnly()
         if self.rst == 0:
             self.model.reset()
-        expected = self.model.outputs()
+        expected = self.model.outputs(status)
         self.check("pready", expected["pready"])
         self.check("strobe", expected["strobe"])
         self.check("marker", expected["marker"])
@@ -233,6 +235,8 @@ class Bench:
         self.check("cmd", expected["cmd"])
         self.check("bank_use", expected["bank_use"])
         self.check("pa_clear", expected["pa_clear"])
+        self.check("coef_clear", expected["coef_clear"])
+        self.check("adapt_enable", expected["adapt_enable"])
         if expected["marker"]:
             self.markers.append((self.model.cycle, int(dut.cfg.value)))
 
@@ -241,7 +245,7 @@ class Bench:
             req = self.current
             error = int(dut.pslverr.value)
             if req["write"]:
-                want_error = self.model.write_error(req["addr"], req["data"], req["strb"])
+                want_error = self.model.write_error(req["addr"], req["data"], req["strb"], status)
             else:
                 want, want_error = self.model.read(req["addr"], status)
                 value = int(dut.prdata.value)
@@ -260,6 +264,24 @@ class Bench:
         if self.rst == 1:
             self.model.step(apb, self.events, status)
         self.cycle_count += 1
+
+    def drive_manager(self, status):
+        """Manager inputs that the model follows, driven only by the tests that set them."""
+        dut = self.dut
+        dut.lut_bank_own.value = status.get("lut_bank_own", 0)
+        dut.lut_bank_sel.value = status.get("lut_bank_sel", 0)
+        dut.job_busy.value = status.get("job_busy", 0)
+        dut.job_chain.value = status.get("job_chain", 0)
+        dut.lut_write_begin.value = status.get("lut_write_begin", 0)
+        dut.lut_write_end.value = status.get("lut_write_end", 0)
+        trial = status.get("trial", 0)
+        word = 0
+        for chain in reversed(range(self.num_chains)):
+            word = (word << self.coef_status_width) | pack(
+                COEF_STATUS_FIELDS, {"trial": trial >> chain & 1})
+        dut.coef_status.value = word
+
+    coef_status_width = sum(width for _, width in COEF_STATUS_FIELDS)
 
     def check(self, name, want):
         got = getattr(self.dut, name).value
@@ -345,6 +367,9 @@ async def access_types(dut):
         fields = reg["fields"].values()
         kinds = {f["access"] for f in fields}
         all_bits = sum(f["mask"] for f in fields)
+        if name == "PAIR_CTRL":
+            # Pairs absent from the build read 0
+            all_bits &= (1 << bench.model.pairs()) - 1
         chain = bench.num_chains - 1 if reg["stride"] else 0
         if kinds == {"RO"}:
             before, _ = await bench.read(name, chain)

@@ -130,6 +130,19 @@ class Chain:
         self.frozen = False
         self.rejects = 0
 
+    def clear(self):
+        """Mode change of the pair: reset banks, baseline and identity coefficients, with
+        the rejects, the freeze, the counters and the last NMSE kept."""
+        self.base = None
+        self.base_mean = F32(0)
+        self.meas = None
+        self.trial = None
+        self.trial_coefs = None
+        self.hold = False
+        self.active_bank = 0
+        self.good_bank = 0
+        self.good = [(F32(1.0), F32(0.0))] + [(F32(0.0), F32(0.0))] * (MAX_COEFS - 1)
+
     def judge(self, x, sigma, cap_len, scatter):
         """Step 3. Returns (end, cause, rollback) when the job ends here, or None to go on."""
         x = F32(x)

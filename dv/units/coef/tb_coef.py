@@ -110,6 +110,7 @@ class CoefTb:
         self.pa_fault = [0] * CHAINS
         self.tx_pulse = [0] * CHAINS
         self.unfreeze_pulse = [0] * CHAINS
+        self.clear_pulse = [0] * CHAINS
         self.job_queue = []
         self.imports = []
         self.read_addr = (0, 0, 0)
@@ -157,6 +158,8 @@ class CoefTb:
         dut.pa_fault.value = sum(v << c for c, v in enumerate(self.pa_fault))
         dut.tx_change.value = sum(v << c for c, v in enumerate(self.tx_pulse))
         dut.unfreeze.value = sum(v << c for c, v in enumerate(self.unfreeze_pulse))
+        if hasattr(dut, "clear"):
+            dut.clear.value = sum(v << c for c, v in enumerate(self.clear_pulse))
 
         # The scheduler stand-in offers a job after its capture, with the flag of every abort
         # cause its chain met from the capture start up to the clock before
@@ -176,6 +179,7 @@ class CoefTb:
                 waiting.flagged = True
         self.tx_pulse = [0] * CHAINS
         self.unfreeze_pulse = [0] * CHAINS
+        self.clear_pulse = [0] * CHAINS
         if self.has_scatter:
             dut.judge_scatter.value = bits(self.scatter)
 
@@ -390,11 +394,13 @@ class CoefTb:
         dut.rst_n.value = 0
         # Every input at a random value while in reset
         for name in ("adapt_enable", "mu", "basis", "lut_bank_cfg", "tx_change", "pa_fault",
-                     "unfreeze", "job_valid", "job", "job_abort", "align_job_ready", "align_result_valid",
+                     "unfreeze", "clear", "job_valid", "job", "job_abort", "align_job_ready", "align_result_valid",
                      "align_result", "nmse_ready", "nmse_done", "nmse_result", "solve_ready",
                      "solve_done", "solve_result", "delta_valid", "delta", "lut_wr_ready",
                      "coef_wr_valid", "coef_wr", "coef_rd_chain", "coef_rd_set", "coef_rd_index"):
             if name == "job_abort" and not self.has_job_abort:
+                continue
+            if name == "clear" and not hasattr(dut, "clear"):
                 continue
             handle = getattr(dut, name)
             handle.value = self.rng.getrandbits(len(handle))
@@ -453,6 +459,11 @@ class CoefTb:
         self.unfreeze_pulse[chain] = 1
         self.model[chain].unfreeze()
         await self.clocks(2)
+
+    async def clear(self, chain):
+        self.clear_pulse[chain] = 1
+        self.model[chain].clear()
+        await self.clocks(1)
 
     # Jobs
     def random_delta(self, count):
@@ -841,6 +852,32 @@ async def rejects_freeze_unfreeze(dut):
     assert await tb.run_job(Job(1, x=0.0101)) == ref.END_UPDATE
     await tb.check_status([1])
     await tb.check_store([1])
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def mode_change_clear(dut):
+    """A clear from a change of the pair's mode returns the chain to its reset banks,
+    baseline and identity coefficients, and coefficient imports wait for the rewrite."""
+    tb = await make_tb(dut, 43)
+    await tb.enable(2, bank=1, orders=[2, 1, 0, 0, 0, 0, 0, 0])
+    await baseline(tb, 2)
+    assert tb.model[2].trial is not None
+    await tb.enable(3, bank=1, orders=[2, 1, 0, 0, 0, 0, 0, 0])
+    await baseline(tb, 3)
+    await tb.disable(2)
+    await tb.check_status()
+    await tb.clear(2)
+    # One clock to start the chain and one per word of its 32
+    low = 0
+    await tb.clocks(1)
+    while not int(dut.coef_wr_ready.value):
+        low += 1
+        assert low <= 40, "coefficient imports still held off"
+        await tb.clocks(1)
+    assert low == 33, f"imports held off for {low} clocks"
+    await tb.check_status()
+    await tb.check_store()
+    assert tb.model[2].good_bank == 0 and tb.model[3].good_bank == 1
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
