@@ -206,6 +206,7 @@ module mtp_cfg
   /* verilator lint_off UNUSEDSIGNAL */
   mtp_cfg_t snapshot_view;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumChains-1:0] starts_adapt;
   logic [MaxChains-1:0] mode_change;
   mode_cause_t [MaxChains-1:0] mode_causes;
   logic [MaxChains-1:0] mode_clear;
@@ -305,12 +306,12 @@ module mtp_cfg
           read_only         = 1'b1;
         end
         WordCommitStatus: begin
-          read_value[0]   = commit_pending;
-          read_value[1]   = commit_busy;
-          read_value[6:4] = commit_reason_q;
-          read_value[9:8] = commit_chain_q;
+          read_value[0]     = commit_pending;
+          read_value[1]     = commit_busy;
+          read_value[6:4]   = commit_reason_q;
+          read_value[9:8]   = commit_chain_q;
           read_value[16:12] = mode_cause_q;
-          read_only       = 1'b1;
+          read_only         = 1'b1;
         end
         WordStrobeCount: begin
           read_value = strobe_count;
@@ -421,6 +422,12 @@ module mtp_cfg
   assign snapshot_view = follow_lead(snapshot, NumChains);
 
   always_comb begin
+    for (int unsigned ch = 0; ch < NumChains; ch++) begin
+      starts_adapt[ch] = adapts(snapshot_view.chain[ch]) && !adapts(cfg.chain[ch]);
+    end
+  end
+
+  always_comb begin
     mode_change = '0;
     mode_causes = '0;
     partner = '0;
@@ -474,8 +481,7 @@ module mtp_cfg
             commit_result = CommitPulseInvalid;
             commit_refuse_chain = ChainIdxW'(ch);
           end else if ((((snapshot_view.chain[ch].enable && !snapshot_view.chain[ch].dpd.bypass) ||
-                         (adapts(snapshot_view.chain[ch]) && !adapts(cfg.chain[ch]))) &&
-                        !lut_valid[ch][snapshot_view.chain[ch].dpd.lut_bank]) ||
+                         starts_adapt[ch]) && !lut_valid[ch][snapshot_view.chain[ch].dpd.lut_bank]) ||
                        lut_importing[ch][snapshot_view.chain[ch].dpd.lut_bank] ||
                        (table_importing[ch] && snapshot_view.chain[ch].adapt.enable)) begin
             commit_result = CommitLutInvalid;

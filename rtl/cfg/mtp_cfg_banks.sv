@@ -54,10 +54,12 @@ module mtp_cfg_banks
     output logic           [MaxChains-1:0][1:0] lut_valid,
 
     // Import in flight, for the commit check
-    output logic           [MaxChains-1:0][1:0] pulse_importing,
-    output logic           [MaxChains-1:0][1:0] lut_importing,
-    output logic           [MaxChains-1:0]      table_importing
+    output logic [MaxChains-1:0][1:0] pulse_importing,
+    output logic [MaxChains-1:0][1:0] lut_importing,
+    output logic [MaxChains-1:0]      table_importing
 );
+
+  localparam int unsigned PairChains = 2 * pair_count(NumChains);
 
   typedef logic [MaxChains-1:0][1:0] bank_bits_t;
 
@@ -94,7 +96,7 @@ module mtp_cfg_banks
     wide_partner = '0;
     wide_pair = '0;
     mode_pending = '0;
-    for (int ch = 0; ch < 2 * int'(pair_count(NumChains)); ch++) begin
+    for (int ch = 0; ch < int'(PairChains); ch++) begin
       partner[ch] = ((ch % 2) == 1) && cfg.chain[ch].wide;
       wide_pair[ch] = cfg.chain[ch].wide || pending_wide[ch];
       wide_partner[ch] = ((ch % 2) == 1) && wide_pair[ch];
@@ -136,7 +138,7 @@ module mtp_cfg_banks
 
   // A LUT import to the lead of a pair wide in cfg also writes the partner
   assign import_mirror = (import_target == ImportLut) && !import_chain[0] &&
-      (32'(import_chain) + 1 < 2 * pair_count(NumChains)) && cfg.chain[import_chain].wide;
+      (int'(import_chain) + 1 < int'(PairChains)) && cfg.chain[import_chain].wide;
 
   // Import check
   always_comb begin
@@ -305,8 +307,7 @@ module mtp_cfg_banks
 
   // A mode change is accepted only with no import of the pair in flight
   a_mode_change_without_import :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    imp_busy_q |-> !mode_clear[imp_chain_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) imp_busy_q |-> !mode_clear[imp_chain_q]);
 `endif
 
 endmodule

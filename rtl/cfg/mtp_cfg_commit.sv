@@ -34,8 +34,8 @@ module mtp_cfg_commit
     output logic          [MaxChains-1:0] pending_wide,
 
     // Clocks of flight left and each chain's wide bit before the last marker
-    output logic          [mtp_cfg_reg_pkg::FlightW-1:0] flight,
-    output logic          [MaxChains-1:0] wide_before
+    output logic [mtp_cfg_reg_pkg::FlightW-1:0] flight,
+    output logic [               MaxChains-1:0] wide_before
 );
 
   localparam int unsigned StrobePeriod = 3;

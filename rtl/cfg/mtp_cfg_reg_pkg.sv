@@ -308,8 +308,8 @@ package mtp_cfg_reg_pkg;
         value[18:16] = chain.cfr.stage[word-WordChCfrStage0].win_half;
       end
       WordChCfrPulse: begin
-        value[PulseHalfW-1:0]   = chain.cfr.pulse_half[0];
-        value[8+:PulseHalfW]    = chain.cfr.pulse_half[1];
+        value[PulseHalfW-1:0] = chain.cfr.pulse_half[0];
+        value[8+:PulseHalfW]  = chain.cfr.pulse_half[1];
       end
       WordChDpdCtrl: begin
         value[0]    = chain.dpd.bypass;

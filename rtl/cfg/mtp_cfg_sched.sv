@@ -111,7 +111,7 @@ module mtp_cfg_sched
       orders_ok[ch] = (sum != '0) && (sum <= MaxOrderSum);
       adapt_enable[ch] = cfg.chain[ch].enable && cfg.chain[ch].adapt.enable &&
           !(((ch % 2) == 1) && (ch < 2 * mtp_cfg_reg_pkg::pair_count(NumChains)) &&
-            cfg.chain[ch].wide);
+          cfg.chain[ch].wide);
       // The timer is loaded in the clock after the enable rises, so that clock is not due
       ready_chain[ch] = adapt_enable[ch] && enable_q[ch] && !frozen[ch] && !pa_fault[ch] &&
           !flight_q[ch] && orders_ok[ch];
