@@ -22,6 +22,7 @@ from cfg_model import (
     TARGET_PULSE,
 )
 from tb_cfg import Bench, chain_setup, finish_import, import_start, random_events
+from tb_cfg_sched import Env
 
 
 async def status(bench):
@@ -400,3 +401,62 @@ async def events_across_a_mode_change(dut):
     for chain in range(bench.num_chains):
         for name in ("EVT_CLIP", "EVT_DPD_SAT", "EVT_OUT_SAT"):
             await bench.read(name, chain)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def scheduler_skips_partner(dut):
+    """The partner of a wide pair is never captured and its job requests are refused, while
+    the chains of a normal pair keep their turns."""
+    env = Env(dut, capture_clocks=100, job_clocks=200)
+    await env.start()
+    if env.chains < 2:
+        return
+    markers = []
+    env.watch.append(lambda cycle: markers.append(cycle) if int(dut.marker.value) else None)
+    assert await env.write("PAIR_CTRL", 1) == 0
+    await env.commit()
+    await env.wait_for(lambda: markers, 100, "mode change marker")
+    # The lead transmits without adapting, the partner's own adaptation is set and ignored
+    assert await env.write("CH_CTRL", 1, 0) == 0
+    await env.setup_chain(1, 0)
+    for chain in range(2, env.chains):
+        await env.setup_chain(chain, 0)
+    await env.commit()
+    assert await env.write("ADAPT_JOB", 1) == 1
+    assert await env.write("ADAPT_JOB", 0) == 0
+    await env.cycles(3000)
+    assert not [c for _, c in env.starts if c < 2], f"pair 0 captured: {env.starts[:4]}"
+    if env.chains > 2:
+        assert {c for _, c in env.starts} == set(range(2, env.chains)), "normal pair not served"
+    assert int(dut.adapt_enable.value) & 0b11 == 0
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def mode_change_waits_for_job(dut):
+    """A job of a disabled chain still waiting in the queue holds the mode change off with
+    MODE_CAUSE JOB until the manager has ended it."""
+    env = Env(dut, capture_clocks=100, job_clocks=300)
+    await env.start()
+    if env.chains < 2:
+        return
+    env.job_ready = False
+    await env.setup_chain(1, 0)
+    await env.commit()
+    await env.wait_for(lambda: env.starts and not env.cap_busy, 3000, "capture of chain 1")
+    assert await env.write("CH_CTRL", 0, 1) == 0
+    await env.commit()
+    while True:
+        word = await env.read("COMMIT_STATUS")
+        if not env.decode("COMMIT_STATUS", word, "PENDING"):
+            break
+        await env.cycles(16)
+    assert await env.write("CH_ADAPT_CTRL", 0, 1) == 0
+    assert await env.write("PAIR_CTRL", 1) == 0
+    assert await env.write("COMMIT", 1) == 1
+    word = await env.read("COMMIT_STATUS")
+    assert env.decode("COMMIT_STATUS", word, "REASON") == COMMIT_MODE
+    assert env.decode("COMMIT_STATUS", word, "CHAIN") == 1
+    assert env.decode("COMMIT_STATUS", word, "MODE_CAUSE") == CAUSE_JOB
+    env.job_ready = True
+    await env.wait_for(lambda: env.job_ends, 1000, "end of the aborted job")
+    assert await env.write("COMMIT", 1) == 0
