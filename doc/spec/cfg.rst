@@ -180,8 +180,9 @@ simulation assertion ``a_owned_bank_valid`` checks this.
 
 For reasons 2 and 3, COMMIT_STATUS.CHAIN gives the lowest failing chain, and a chain that fails
 both reports reason 2. Every commit write with GO set updates REASON, CHAIN and MODE_CAUSE, and
-an accepted one sets all three to 0. In a block with a wide pair, reasons 2 and 3 read the
-partner's settings from the lead, as the 400 MHz mode chapter describes. A write with GO clear does nothing.
+an accepted one sets all three to 0. A write with GO clear does nothing. In a block with a wide
+pair, reasons 2 and 3 read the partner's settings from the lead, as the 400 MHz mode chapter
+describes.
 
 Bank validity and import
 ------------------------
@@ -286,10 +287,11 @@ Event counters
 
 Every field of ``events`` for a mapped chain has its own 16-bit counter. In each cycle the counter
 adds the field value (0 or 1 for one-bit fields, 0 to 3 for the two-bit ``dpd_sat`` and
-``out_sat``) and stops at 65535. The lead of a wide pair adds the partner's value as well. A write with ``pstrb[0]`` set in cycle w loads the counter with
+``out_sat``) and stops at 65535. A write with ``pstrb[0]`` set in cycle w loads the counter with
 the increment of cycle w, so an event in the clear cycle is not lost. For example, a counter at
 65534 that sees an ``out_sat`` of 3 reads 65535, and a clear in a cycle with ``dpd_sat`` = 2 leaves
-the DPD counter at 2.
+the DPD counter at 2. The lead of a wide pair also adds the partner's value, as the 400 MHz
+mode chapter describes.
 
 Adaptation registers
 --------------------
