@@ -394,16 +394,18 @@ class CoefTb:
         dut.rst_n.value = 0
         # Every input at a random value while in reset
         for name in ("adapt_enable", "mu", "basis", "lut_bank_cfg", "tx_change", "pa_fault",
-                     "unfreeze", "clear", "job_valid", "job", "job_abort", "align_job_ready", "align_result_valid",
+                     "unfreeze", "job_valid", "job", "job_abort", "align_job_ready", "align_result_valid",
                      "align_result", "nmse_ready", "nmse_done", "nmse_result", "solve_ready",
                      "solve_done", "solve_result", "delta_valid", "delta", "lut_wr_ready",
                      "coef_wr_valid", "coef_wr", "coef_rd_chain", "coef_rd_set", "coef_rd_index"):
             if name == "job_abort" and not self.has_job_abort:
                 continue
-            if name == "clear" and not hasattr(dut, "clear"):
-                continue
             handle = getattr(dut, name)
             handle.value = self.rng.getrandbits(len(handle))
+        # The clear input is held high through reset without drawing from the generator,
+        # so the stimulus of every other input is unchanged
+        if hasattr(dut, "clear"):
+            dut.clear.value = (1 << len(dut.clear)) - 1
         for _ in range(cycles):
             await FallingEdge(dut.clk)
         self.job_queue = []

@@ -23,6 +23,7 @@ CASES = [
     "judge_boundary",
     "damping_and_lut_exact",
     "rejects_freeze_unfreeze",
+    "mode_change_clear",
     "aborts_in_every_step",
     "abort_while_alignment_drains",
     "judge_abort_then_fast_job",
