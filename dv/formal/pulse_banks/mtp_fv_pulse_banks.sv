@@ -36,6 +36,7 @@ module mtp_fv_pulse_banks
   logic                 pending;
   mtp_bank_use_t        bank_use;
   logic [MaxChains-1:0] pending_adapt;
+  logic [MaxChains-1:0] pending_wide;
   logic                 import_accept;
   logic                 imp_busy;
   logic [MaxChains-1:0][1:0] pulse_valid;
@@ -60,7 +61,10 @@ module mtp_fv_pulse_banks
       .stamp         (),
       .bank_use      (bank_use),
       .tx_change     (),
-      .pending_adapt (pending_adapt)
+      .pending_adapt (pending_adapt),
+      .pending_wide  (pending_wide),
+      .flight        (),
+      .wide_before   ()
   );
 
   mtp_cfg_banks #(
@@ -71,6 +75,9 @@ module mtp_fv_pulse_banks
       .cfg            (cfg),
       .bank_use       (bank_use),
       .pending_adapt  (pending_adapt),
+      .pending        (pending),
+      .pending_wide   (pending_wide),
+      .mode_clear     ('0),
       .import_write   (import_write),
       .import_target  (import_target),
       .import_chain   (import_chain),
