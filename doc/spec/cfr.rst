@@ -34,21 +34,62 @@ Scale
 
     ``c_I = round(x_I[n] * a, 15)``, ``c_Q = round(x_Q[n] * a, 15)``.
 
+Pulse length
+    Each bank b has a length L = ``pulse_half[b]`` (0 to 127), and a pulse from it plays the
+    taps 127 - L to 127 + L, centred on the peak. The generator steps through whole rows of the
+    bank, from the first index ``i0 = 8 * ((127 - L) >> 3)`` to the last index
+    ``i1 = min(8 * ((127 + L) >> 3) + 7, 254)``, and plays zero for the indices outside
+    127 - L to 127 + L. Index i of the pulse for the peak at n lands on sample n - 127 + i, so
+    the pulse *occupies* samples n - 127 + i0 to n - 127 + i1. With L = 127 this is the whole
+    pulse of 255 taps. The bank and its length are those that apply to sample n, and the
+    generator keeps both until its pulse ends, even if a commit changes them meanwhile.
+
+    For example, L = 40 gives i0 = 80 and i1 = 167, so a peak at sample 1000 occupies samples
+    953 to 1040 and plays taps 87 to 167 on samples 960 to 1040.
+
+Peak queue
+    A qualified peak waits in a queue of 16 entries, first in first out, with its scale, bank
+    and length, until the clock in which it takes a generator. The peak at sample n is decided
+    in clock ``d = n + 32`` (sample n enters the stage in clock n) and is *due* in clock
+    ``d + i0``. In each clock t:
+
+    1. A peak decided in t joins the tail of the queue. If the queue already holds 16 peaks
+       and none leaves in t, the new peak is dropped instead, as a miss.
+    2. The peak at the head, which can be the one that has just joined, leaves when it is due
+       in t or earlier. If it is due in t, it takes the lowest-numbered free generator, or it
+       is a miss if none is free. If it was due before t, it is a miss. At most one peak
+       leaves per clock.
+
+    A generator is free for a peak when the last pulse given to it occupies no sample from the
+    first sample the new pulse occupies onwards, that is, when its last occupied sample is
+    below n - 127 + i0. Peaks are due in the order of their samples as long as the length
+    does not change, so a peak is late only when a commit has changed ``pulse_bank`` or
+    ``pulse_half`` between two peaks that are in the queue together.
+
+    A generator given a peak fetches its first rows during a row lead of 23 clocks after the
+    due clock and then steps through its indices, one per clock, so it is held for 23 clocks
+    plus the occupation. The row lead overlaps the end of its previous pulse, which is why
+    the free rule above looks at occupied samples only.
+
+    Every miss raises the stage's miss event once, in the clock after it happens. A miss in
+    step 1 and one in step 2 cannot fall in the same clock, because a full queue takes a new
+    peak whenever its head leaves.
+
+    With L = 127 for the banks in use, every peak is due in the clock it is decided, the queue
+    is always empty, and the stage behaves exactly as a stage without a queue whose
+    generators play 255 taps: a generator is free for the peak at n when its last pulse ended
+    before sample n - 127.
+
 Generators
-    Each stage has eight pulse generators, numbered 0 to 7. A peak is given to the
-    lowest-numbered generator that is free for it, which is one whose previous pulse has
-    ended before sample n - 127. A peak that finds none is not cancelled in this stage, and
-    it raises the stage's miss event once.
+    Each stage has eight pulse generators, numbered 0 to 7. A generator given the peak at
+    sample n plays, for each index i from i0 to i1,
 
-    A generator given the peak at sample n plays the 255 taps P[0..254] of the bank that
-    applies to sample n, centred on the peak, so tap t lands on sample n - 127 + t:
+    ``g_I = round(c_I * P_I[i] - c_Q * P_Q[i], 15)``
 
-    ``g_I = round(c_I * P_I[t] - c_Q * P_Q[t], 15)``
+    ``g_Q = round(c_I * P_Q[i] + c_Q * P_I[i], 15)``
 
-    ``g_Q = round(c_I * P_Q[t] + c_Q * P_I[t], 15)``
-
-    The taps are complex with 16-bit rails in Q1.15. The generator keeps its bank until its
-    pulse ends, even if a commit selects the other bank meanwhile.
+    on sample n - 127 + i, with P[i] taken as zero outside 127 - L to 127 + L. The taps are
+    complex with 16-bit rails in Q1.15.
 
 Output
     ``y[n] = sat16(x[n] - sum of g over the generators whose pulse covers n)``, for each rail.
@@ -74,8 +115,9 @@ Every stage keeps its own copy of both banks, so an import writes all three copi
 bank at once. A bank is written only by an import. The import table is the 32 rows in order,
 1,024 bytes, and each 128-bit AXI beat carries four taps, the low half of a row first.
 
-The pulse store takes a row write only while no generator of the chain uses the bank and no
-configuration in flight selects it, and holds the write back otherwise. A stage holds the bank
+The pulse store takes a row write only while no generator of the chain uses the bank, no peak
+in a stage's queue or peak qualifier selects it and no configuration in flight selects it,
+and holds the write back otherwise. A stage holds the bank
 that applies to its input busy even when the stage or the whole CFR is off. The register file
 refuses an import into a bank selected by the committed or pending configuration, and a commit
 that selects the bank under import, so in practice a write waits only for the pulses of a bank
@@ -86,32 +128,41 @@ the first row can be taken in the second cycle.
 Timing
 ------
 
-A generator plays tap t of the pulse for the peak at sample n in the clock in which sample
-n - 127 + t leaves the stage's main delay, so every stage keeps a depth of exactly 192
-clocks. The peak qualifier needs the h samples after n and the scale takes the magnitude and
-reciprocal pipelines, so a generator starts 65 clocks after sample n enters the stage.
+The contribution of index i of the pulse for the peak at sample n is subtracted in the clock
+in which sample n - 127 + i leaves the stage's main delay, so every stage keeps a depth of
+exactly 192 clocks. The peak qualifier needs the h samples after n and the scale takes the
+magnitude and reciprocal pipelines, so a peak is decided 32 clocks after its sample enters the
+stage, and a pulse that starts at index 0 reaches the output 65 clocks after that sample
+entered. The miss event of a peak that is due in the clock it is decided follows 33 clocks
+after its sample entered.
+
+Pulse rows
+----------
+
+Each generator reads its pulse rows from the stage's pulse store, one row of eight taps in
+every eighth clock (its read slot), and keeps up to two rows queued ahead of the row it
+plays. A pulse that starts at index 0 takes row 0 from a copy that the stage keeps of row 0
+of each bank, so it reads rows 1 to ``i1 >> 3``. The copy is dropped whenever the bank is
+idle, because only then can an import rewrite it. When the bank that applies to the stage
+input has no copy, the stage reads its row 0 into the copy through the bank's own macro,
+which no generator is reading at that time, so the copy is in place long before the first
+pulse from that bank is due.
+
+A pulse that starts at index 0 therefore reads at most 31 rows in 255 clocks, or ``i1 >> 3``
+rows in ``i1 + 1`` clocks, and leaves the generator's row queue at least as full as it found
+it. A pulse that starts at a later index reads exactly as many rows as it occupies and plays
+one row in every eight clocks, which is the rate of its read slot. Pulses back to back on
+one generator therefore never empty its row queue, and the generator asserts this
+(``a_row_ready``).
 
 Pulse bank switches
 -------------------
 
-Each generator reads its pulse rows from the stage's pulse store, one row of eight taps in
-every eighth clock (its read slot), and keeps up to two rows queued ahead of the row it
-plays. The stage also keeps a copy of row 0 of each bank, taken from the last read of that
-row while the bank was in use, so a pulse normally reads only rows 1 to 31. The copy is
-dropped whenever the bank is idle, because only then can an import rewrite it, so the first
-pulse from a bank after a switch reads all 32 rows.
-
-A pulse lasts 255 clocks, in which a generator gets 31 or 32 read slots. A pulse that reads
-31 rows leaves the queue a little fuller than it found it, and one that reads 32 leaves it
-1/8 of a row emptier. Seven pulses in a row on one generator that each read 32 rows would
-empty the queue and the pulse would play a row it does not have. That needs a bank switch
-between every two of them, so we rule it out at the stage input:
+A generator keeps the bank of its pulse until the pulse ends, so the old bank stays busy
+after a switch until its last pulse has ended. The stage also keeps one rule at its input,
+which the configuration unit's spacing of at least 699 clocks between any two markers always
+meets:
 
 * Two commit markers that change ``pulse_bank`` must reach a stage at least 512 clocks apart.
 
-Pulses on one generator start at least 255 clocks apart, so with this spacing no two
-consecutive back-to-back pulses both read 32 rows, and the queue refills after each one
-that does. The configuration unit keeps any two markers at least 699 clocks apart, so the
-rule always holds in the chain. The stage asserts it at its input
-(``a_bank_switch_spacing``), and the generator asserts that its queue never runs dry
-(``a_row_ready``).
+The stage asserts it (``a_bank_switch_spacing``).
