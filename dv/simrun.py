@@ -46,6 +46,7 @@ BUILD_ARGS = [
 # line coverage of a package function that it can fold.
 VISIBLE = {
     "mtp_tb": [("mtp_align", "*"), ("mtp_coef", "*"), ("mtp_cfg", "*"), ("mtp_ram_sp", "words")],
+    "tb_cfr_stage_top": [("mtp_cfr_stage", "alloc"), ("mtp_cfr_generator", "play_q")],
 }
 ALL_PUBLIC = {"mtp_cfr", "mtp_coef", "tb_solve_top"}
 

@@ -3,6 +3,7 @@ pkg/mtp_coef_pkg.sv
 cfg/mtp_cfg_reg_pkg.sv
 dpd/mtp_dpd_pkg.sv
 align/mtp_align_pkg.sv
+cfr/mtp_cfr_pkg.sv
 common/mtp_fifo.sv
 common/mtp_ram_sp.sv
 common/mtp_ram_1r1w.sv
@@ -31,6 +32,7 @@ duc/mtp_duc_carrier.sv
 duc/mtp_duc.sv
 cfr/mtp_cfr_marker.sv
 cfr/mtp_cfr_peak.sv
+cfr/mtp_cfr_queue.sv
 cfr/mtp_cfr_generator.sv
 cfr/mtp_cfr_pulse_store.sv
 cfr/mtp_cfr_stage.sv

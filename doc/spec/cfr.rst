@@ -62,7 +62,9 @@ Peak queue
 
     A generator is free for a peak when the last pulse given to it occupies no sample from the
     first sample the new pulse occupies onwards, that is, when its last occupied sample is
-    below n - 127 + i0. Peaks are due in the order of their samples as long as the length
+    below n - 127 + i0, and when that last pulse was due at least 23 clocks earlier. A
+    generator holds only one pulse that waits for its first index, so the second condition
+    matters only for pulses that occupy fewer than 23 samples. Peaks are due in the order of their samples as long as the length
     does not change, so a peak is late only when a commit has changed ``pulse_bank`` or
     ``pulse_half`` between two peaks that are in the queue together.
 
@@ -103,8 +105,8 @@ Clipper
 With ``clip_enable`` set for sample n and C its ``clip_threshold``, the clipper computes
 ``m = floor(sqrt(x_I^2 + x_Q^2))``. If m > C, it scales the sample to the threshold,
 ``a = (C * floor(2^31 / m)) >> 16`` and ``y = round(x * a, 15)`` for each rail, and raises the
-chain's clip event. Otherwise, and with ``clip_enable`` clear, ``y = x``. Its depth is 40
-clocks either way.
+chain's clip event in the clock in which the clipped sample leaves the clipper. Otherwise,
+and with ``clip_enable`` clear, ``y = x``. Its depth is 40 clocks either way.
 
 Pulse store
 -----------

@@ -1,31 +1,40 @@
 // One CFR cancellation stage. The main path is a delay line in a 1R1W RAM that
 // holds two samples per word, followed by the subtraction of the generator sum,
-// for exactly Depth clocks. The peak engine qualifies and scales peaks and
-// hands each to the lowest-numbered free generator, which plays the pulse so
-// that tap t meets sample n - 127 + t at the subtraction.
+// for exactly Depth clocks. The peak engine qualifies and scales peaks, which
+// wait in a short queue until they are due and then take the lowest-numbered
+// free generator, which plays the pulse so that index i meets sample
+// n - 127 + i at the subtraction.
 module mtp_cfr_stage
   import mtp_pkg::*;
+  import mtp_cfr_pkg::*;
 #(
-    parameter int unsigned Index = 0,
-    parameter int unsigned Depth = LatCfrStage
+    parameter int unsigned Index   = 0,
+    parameter int unsigned Depth   = LatCfrStage,
+    parameter bit          Partner = 1'b0
 ) (
-    input  logic                           clk,
+    input  logic                                clk,
     // The assertions sample rst_n in disable iff, which Verilator reports as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                           rst_n,
+    input  logic                                rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  mtp_tx_sample_t                 din,
+    input  mtp_tx_sample_t                      din,
     // Only the stage count, this stage's own slice and the pulse bank are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mtp_cfr_cfg_t                   cfr_cfg,
+    input  mtp_cfr_cfg_t                        cfr_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output mtp_tx_sample_t                 dout,
-    output logic                           miss_event,
-    output logic                           pulse_rd_valid,
-    output logic                           pulse_rd_bank,
-    output logic           [          4:0] pulse_rd_row,
-    input  logic           [PulseRowW-1:0] pulse_rd_data,
-    output logic           [          1:0] pulse_bank_busy
+    input  logic                                wide,
+    output mtp_tx_sample_t                      dout,
+    output logic                                miss_event,
+    output logic                                pulse_rd_valid,
+    output logic                                pulse_rd_bank,
+    output logic                [          4:0] pulse_rd_row,
+    input  logic                [PulseRowW-1:0] pulse_rd_data,
+    output logic                                fill_valid,
+    output logic                                fill_bank,
+    input  logic                [PulseRowW-1:0] fill_data,
+    output logic                [          1:0] pulse_bank_busy,
+    output mtp_cfr_stage_link_t                 link_out,
+    input  mtp_cfr_stage_link_t                 link_in
 );
 
   localparam int unsigned Generators = CfrGenerators;
@@ -33,8 +42,9 @@ module mtp_cfr_stage
   localparam int unsigned MainDelay = Depth - OutStages;
   localparam int unsigned PeakLatency = 32;
   localparam int unsigned GenLatency = 3;
-  localparam int unsigned TreeLatency = 3;
-  localparam int unsigned CentreTap = (PulseTaps - 1) / 2;
+  localparam int unsigned TreeLatency = 5;
+  localparam int unsigned CentreTap = PulseCentre;
+  localparam int unsigned QueueDepth = 16;
 
   // Tap 0 of the peak at n is selected in clock n + StartOffset and its sum
   // reaches the subtraction with sample n - 127.
@@ -43,8 +53,9 @@ module mtp_cfr_stage
   localparam int unsigned RdLag = 2;
 
   localparam int unsigned GenW = 18;
-  localparam int unsigned SumW = GenW + 3;
-  localparam int unsigned DiffW = SumW + 1;
+  localparam int unsigned SumW = CfrSumW;
+  localparam int unsigned TotalW = SumW + 1;
+  localparam int unsigned DiffW = TotalW + 1;
 
   localparam int unsigned RamWords = 128;
   localparam int unsigned AddrW = $clog2(RamWords);
@@ -59,19 +70,25 @@ module mtp_cfr_stage
   end
 
   // Held configuration
-  logic               enable_q;
-  mtp_cfr_stage_cfg_t stage_cfg_q;
-  logic               pulse_bank_q;
+  logic                                     enable_q;
+  mtp_cfr_stage_cfg_t                       stage_cfg_q;
+  logic                                     pulse_bank_q;
+  logic               [1:0][PulseHalfW-1:0] pulse_half_q;
+  logic                                     wide_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wide_q       <= 1'b0;
       enable_q     <= 1'b0;
       stage_cfg_q  <= '0;
       pulse_bank_q <= 1'b0;
+      pulse_half_q <= '0;
     end else if (din.marker) begin
+      wide_q       <= wide;
       enable_q     <= 32'(cfr_cfg.stages) > Index;
       stage_cfg_q  <= cfr_cfg.stage[Index];
       pulse_bank_q <= cfr_cfg.pulse_bank;
+      pulse_half_q <= cfr_cfg.pulse_half;
     end
   end
 
@@ -134,32 +151,50 @@ module mtp_cfr_stage
 
   // Settings of the input sample
   // The marker sample already takes the new configuration.
-  logic               enable_now;
-  mtp_cfr_stage_cfg_t stage_cfg_now;
-  logic               bank_now;
+  logic                                enable_now;
+  mtp_cfr_stage_cfg_t                  stage_cfg_now;
+  logic                                bank_now;
+  logic               [PulseHalfW-1:0] length_now;
+  logic                                wide_now;
 
-  assign enable_now    = din.marker ? 32'(cfr_cfg.stages) > Index : enable_q;
+  assign enable_now = din.marker ? 32'(cfr_cfg.stages) > Index : enable_q;
   assign stage_cfg_now = din.marker ? cfr_cfg.stage[Index] : stage_cfg_q;
-  assign bank_now      = din.marker ? cfr_cfg.pulse_bank : pulse_bank_q;
+  assign bank_now = din.marker ? cfr_cfg.pulse_bank : pulse_bank_q;
+  assign wide_now = din.marker ? wide : wide_q;
+  assign length_now    = din.marker ? cfr_cfg.pulse_half[cfr_cfg.pulse_bank] :
+      pulse_half_q[pulse_bank_q];
 
   // Peak engine
-  logic    peak;
-  logic    peak_bank;
-  mtp_iq_t peak_scale;
+  logic                     peak;
+  logic                     peak_lane;
+  logic                     peak_wide;
+  logic                     peak_bank;
+  logic    [PulseHalfW-1:0] peak_length;
+  mtp_iq_t                  peak_scale;
 
   mtp_cfr_peak #(
-      .Latency(PeakLatency)
+      .Latency(PeakLatency),
+      .Partner(Partner)
   ) u_peak (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .sample   (din.s),
-      .enable   (enable_now),
-      .threshold(stage_cfg_now.threshold),
-      .win_half (stage_cfg_now.win_half),
-      .bank     (bank_now),
-      .peak     (peak),
-      .peak_bank(peak_bank),
-      .scale    (peak_scale)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sample      (din.s),
+      .enable      (enable_now),
+      .wide        (wide_now),
+      .threshold   (stage_cfg_now.threshold),
+      .win_half    (stage_cfg_now.win_half),
+      .bank        (bank_now),
+      .length      (length_now),
+      .peak        (peak),
+      .peak_lane   (peak_lane),
+      .peak_bank   (peak_bank),
+      .peak_length (peak_length),
+      .decided_wide(peak_wide),
+      .scale       (peak_scale),
+      .power_out   (link_out.power),
+      .power_in    (link_in.power),
+      .scale_out   (link_out.scale),
+      .scale_in    (link_in.scale)
   );
 
   // Read slot
@@ -173,29 +208,69 @@ module mtp_cfr_stage
     end
   end
 
-  // Allocation
-  logic [Generators-1:0] gen_free;
-  logic [Generators-1:0] alloc;
-  logic [Generators-1:0] lower_free;
+  // Row-0 copy state and generator read requests, used from here on
+  logic    [           1:0] row0_valid_q;
+  logic    [Generators-1:0] gen_rd_req;
+  logic    [Generators-1:0] gen_rd_bank;
 
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int g = 0; g < Generators; g++) begin
-      lower_free[g] = seen;
-      seen = seen || gen_free[g];
-    end
-  end
+  // Peak queue and allocation
+  logic    [Generators-1:0] gen_free;
+  logic    [Generators-1:0] alloc;
+  logic                     alloc_lane;
+  logic                     alloc_bank;
+  logic    [PulseHalfW-1:0] alloc_length;
+  mtp_iq_t                  alloc_scale;
+  logic                     alloc_hit;
+  logic                     queue_miss;
+  logic    [           1:0] queue_bank;
 
-  assign alloc = peak ? gen_free & ~lower_free : '0;
+  mtp_cfr_queue #(
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (peak),
+      .push_lane   (peak_lane),
+      .push_bank   (peak_bank),
+      .push_length (peak_length),
+      .push_scale  (peak_scale),
+      .gen_free    (gen_free),
+      .alloc       (alloc),
+      .alloc_lane  (alloc_lane),
+      .alloc_bank  (alloc_bank),
+      .alloc_length(alloc_length),
+      .alloc_scale (alloc_scale),
+      .miss        (queue_miss),
+      .bank_held   (queue_bank)
+  );
+
+  // Only a pulse that starts at index 0 can take row 0 from the copy
+  assign alloc_hit = row0_valid_q[alloc_bank] && alloc_length >= PulseHalfW'(PulseCentre - 7);
+  // In wide mode both halves see every miss and only the lead raises it
+  logic miss_wide_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      miss_event <= 1'b0;
+      miss_wide_q <= 1'b0;
     end else begin
-      miss_event <= peak && gen_free == '0;
+      miss_wide_q <= peak_wide;
     end
   end
+
+  assign miss_event = queue_miss && !(Partner && miss_wide_q);
+
+  // Allocation seen by the other half, for the lockstep check
+  logic [Generators-1:0] alloc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= '0;
+    end else begin
+      alloc_q <= alloc;
+    end
+  end
+
+  assign link_out.alloc = alloc_q;
 
   // Bank use
   // A bank stays busy while a sample that selects it is in the peak engine, so
@@ -227,73 +302,100 @@ module mtp_cfr_stage
       any_gen_use = any_gen_use | gen_bank_use[g];
     end
     for (int b = 0; b < 2; b++) begin
-      pulse_bank_busy[b] = any_gen_use[b] || bank_now == 1'(b) || engine_count_q[b] != '0;
+      pulse_bank_busy[b] = any_gen_use[b] || bank_now == 1'(b) || engine_count_q[b] != '0 ||
+          queue_bank[b];
     end
   end
 
   // Row-0 copy
-  // Back-to-back pulses on one generator need 32 rows per 255 clocks, while its
-  // slot comes once in 8 clocks. We keep the last row 0 read from each bank, so
-  // most pulses fetch 31 rows, and drop it whenever the bank is not busy,
-  // because only then can an import rewrite it.
+  // A pulse from row 0 takes that row from this copy, so it reads at most 31 rows
+  // in 255 clocks. The copy is dropped whenever its bank is idle, because only
+  // then can an import rewrite it, and it is filled again through the bank's own
+  // macro as soon as the bank applies to the input.
   logic [PulseRowW-1:0] row0_copy_q[2];
-  logic [1:0] row0_valid_q;
   logic row0_bank_q;
   logic row0_fill_q;
+  logic fill_capture_q;
+  logic fill_bank_q;
+  logic fill_wanted;
+  logic next_read_here;
+
+  assign next_read_here = gen_rd_req[slot_q] && gen_rd_bank[slot_q] == bank_now;
+  assign fill_wanted    = !row0_valid_q[bank_now] && !fill_valid && !fill_capture_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row0_fill_q  <= 1'b0;
-      row0_bank_q  <= 1'b0;
-      row0_valid_q <= '0;
+      row0_fill_q    <= 1'b0;
+      row0_bank_q    <= 1'b0;
+      row0_valid_q   <= '0;
+      fill_valid     <= 1'b0;
+      fill_bank      <= 1'b0;
+      fill_capture_q <= 1'b0;
     end else begin
-      row0_fill_q <= pulse_rd_valid && pulse_rd_row == '0;
-      row0_bank_q <= pulse_rd_bank;
+      row0_fill_q    <= pulse_rd_valid && pulse_rd_row == '0;
+      row0_bank_q    <= pulse_rd_bank;
+      fill_valid     <= fill_wanted && !next_read_here;
+      fill_bank      <= bank_now;
+      fill_capture_q <= fill_valid;
       for (int b = 0; b < 2; b++) begin
         if (!pulse_bank_busy[b]) begin
           row0_valid_q[b] <= 1'b0;
-        end else if (row0_fill_q && row0_bank_q == 1'(b)) begin
+        end else if ((row0_fill_q && row0_bank_q == 1'(b)) ||
+                     (fill_capture_q && fill_bank_q == 1'(b))) begin
           row0_valid_q[b] <= 1'b1;
         end
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_bank_q <= 1'b0;
+    end else if (fill_valid) begin
+      fill_bank_q <= fill_bank;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (row0_fill_q) begin
       row0_copy_q[row0_bank_q] <= pulse_rd_data;
+    end else if (fill_capture_q) begin
+      row0_copy_q[fill_bank_q] <= fill_data;
     end
   end
 
   // Generators
-  logic [Generators-1:0] gen_rd_req;
-  logic [Generators-1:0] gen_rd_bank;
   logic [4:0] gen_rd_row[Generators];
   logic signed [GenW-1:0] gen_out_i[Generators];
   logic signed [GenW-1:0] gen_out_q[Generators];
+  logic [Generators-1:0] gen_cross;
 
   for (genvar g = 0; g < Generators; g++) begin : g_gen
     mtp_cfr_generator #(
-        .Index(g),
-        .Lead (Lead),
-        .RdLag(RdLag)
+        .Index  (g),
+        .Lead   (Lead),
+        .RdLag  (RdLag),
+        .Partner(Partner)
     ) u_gen (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .slot       (slot_q),
-        .alloc      (alloc[g]),
-        .alloc_bank (peak_bank),
-        .alloc_hit  (row0_valid_q[peak_bank]),
-        .alloc_scale(peak_scale),
-        .free       (gen_free[g]),
-        .row0_copy  (row0_copy_q),
-        .rd_req     (gen_rd_req[g]),
-        .rd_bank    (gen_rd_bank[g]),
-        .rd_row     (gen_rd_row[g]),
-        .rd_data    (pulse_rd_data),
-        .out_i      (gen_out_i[g]),
-        .out_q      (gen_out_q[g]),
-        .bank_use   (gen_bank_use[g])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .slot        (slot_q),
+        .alloc       (alloc[g]),
+        .alloc_lane  (alloc_lane),
+        .alloc_bank  (alloc_bank),
+        .alloc_length(alloc_length),
+        .alloc_hit   (alloc_hit),
+        .alloc_scale (alloc_scale),
+        .free        (gen_free[g]),
+        .row0_copy   (row0_copy_q),
+        .rd_req      (gen_rd_req[g]),
+        .rd_bank     (gen_rd_bank[g]),
+        .rd_row      (gen_rd_row[g]),
+        .rd_data     (pulse_rd_data),
+        .out_i       (gen_out_i[g]),
+        .out_q       (gen_out_q[g]),
+        .out_cross   (gen_cross[g]),
+        .bank_use    (gen_bank_use[g])
     );
   end
 
@@ -310,26 +412,57 @@ module mtp_cfr_stage
     end
   end
 
-  // Generator sum
-  logic signed [  GenW:0] level1_i_q[4];
-  logic signed [  GenW:0] level1_q_q[4];
-  logic signed [GenW+1:0] level2_i_q[2];
-  logic signed [GenW+1:0] level2_q_q[2];
-  logic signed [SumW-1:0] sum_i_q;
-  logic signed [SumW-1:0] sum_q_q;
+  // Generator sums
+  // Outputs of lane-1 pulses belong to the other lane, so they are summed apart
+  // and sent over the link. Our own sum waits one clock to meet the other half's
+  // sum, which is registered on arrival.
+  logic signed [GenW:0] level1_i_q[2][4];
+  logic signed [GenW:0] level1_q_q[2][4];
+  logic signed [GenW+1:0] level2_i_q[2][2];
+  logic signed [GenW+1:0] level2_q_q[2][2];
+  logic signed [SumW-1:0] sum_i_q[2];
+  logic signed [SumW-1:0] sum_q_q[2];
+  logic signed [SumW-1:0] own_i_q;
+  logic signed [SumW-1:0] own_q_q;
+  logic signed [SumW-1:0] cross_i_q;
+  logic signed [SumW-1:0] cross_q_q;
+  logic signed [TotalW-1:0] total_i_q;
+  logic signed [TotalW-1:0] total_q_q;
+  logic signed [GenW-1:0] tree_i[2][Generators];
+  logic signed [GenW-1:0] tree_q[2][Generators];
+
+  always_comb begin
+    for (int g = 0; g < Generators; g++) begin
+      tree_i[0][g] = gen_cross[g] ? '0 : gen_out_i[g];
+      tree_q[0][g] = gen_cross[g] ? '0 : gen_out_q[g];
+      tree_i[1][g] = gen_cross[g] ? gen_out_i[g] : '0;
+      tree_q[1][g] = gen_cross[g] ? gen_out_q[g] : '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < 4; k++) begin
-      level1_i_q[k] <= (GenW + 1)'(gen_out_i[2*k]) + (GenW + 1)'(gen_out_i[2*k+1]);
-      level1_q_q[k] <= (GenW + 1)'(gen_out_q[2*k]) + (GenW + 1)'(gen_out_q[2*k+1]);
+    for (int t = 0; t < 2; t++) begin
+      for (int k = 0; k < 4; k++) begin
+        level1_i_q[t][k] <= (GenW + 1)'(tree_i[t][2*k]) + (GenW + 1)'(tree_i[t][2*k+1]);
+        level1_q_q[t][k] <= (GenW + 1)'(tree_q[t][2*k]) + (GenW + 1)'(tree_q[t][2*k+1]);
+      end
+      for (int k = 0; k < 2; k++) begin
+        level2_i_q[t][k] <= (GenW + 2)'(level1_i_q[t][2*k]) + (GenW + 2)'(level1_i_q[t][2*k+1]);
+        level2_q_q[t][k] <= (GenW + 2)'(level1_q_q[t][2*k]) + (GenW + 2)'(level1_q_q[t][2*k+1]);
+      end
+      sum_i_q[t] <= SumW'(level2_i_q[t][0]) + SumW'(level2_i_q[t][1]);
+      sum_q_q[t] <= SumW'(level2_q_q[t][0]) + SumW'(level2_q_q[t][1]);
     end
-    for (int k = 0; k < 2; k++) begin
-      level2_i_q[k] <= (GenW + 2)'(level1_i_q[2*k]) + (GenW + 2)'(level1_i_q[2*k+1]);
-      level2_q_q[k] <= (GenW + 2)'(level1_q_q[2*k]) + (GenW + 2)'(level1_q_q[2*k+1]);
-    end
-    sum_i_q <= SumW'(level2_i_q[0]) + SumW'(level2_i_q[1]);
-    sum_q_q <= SumW'(level2_q_q[0]) + SumW'(level2_q_q[1]);
+    own_i_q   <= sum_i_q[0];
+    own_q_q   <= sum_q_q[0];
+    cross_i_q <= wide_q ? link_in.cross_i : '0;
+    cross_q_q <= wide_q ? link_in.cross_q : '0;
+    total_i_q <= TotalW'(own_i_q) + TotalW'(cross_i_q);
+    total_q_q <= TotalW'(own_q_q) + TotalW'(cross_q_q);
   end
+
+  assign link_out.cross_i = sum_i_q[1];
+  assign link_out.cross_q = sum_q_q[1];
 
   // Subtract and saturate
   logic signed [DiffW-1:0] diff_i_q;
@@ -346,8 +479,8 @@ module mtp_cfr_stage
   endfunction
 
   always_ff @(posedge clk) begin
-    diff_i_q <= DiffW'(delayed_q.i) - DiffW'(sum_i_q);
-    diff_q_q <= DiffW'(delayed_q.q) - DiffW'(sum_q_q);
+    diff_i_q <= DiffW'(delayed_q.i) - DiffW'(total_i_q);
+    diff_q_q <= DiffW'(delayed_q.q) - DiffW'(total_q_q);
     out_q.i  <= sat16(diff_i_q);
     out_q.q  <= sat16(diff_q_q);
   end
@@ -403,6 +536,31 @@ module mtp_cfr_stage
 
   a_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc));
+
+  // Both halves of a wide pair allocate the same generators in the same clock
+  a_pair_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n) wide_q && $past(
+      wide_q
+  ) && $past(
+      wide_q, 2
+  ) |-> link_in.alloc == alloc_q);
+
+  // A change of mode finds no pulse playing and no peak waiting
+  a_mode_change_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      din.marker && wide != wide_q |-> any_gen_use == '0 && queue_bank == '0);
+
+  a_fill_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> pulse_bank_busy[fill_bank]);
+
+  a_fill_beside_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> !(pulse_rd_valid && pulse_rd_bank == fill_bank));
+
+  // Every pulse from row 0 finds the copy in place
+  a_copy_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc != '0 && alloc_length >= PulseHalfW'(PulseCentre - 7) |-> row0_valid_q[alloc_bank]);
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gen_rd_req));

@@ -27,6 +27,8 @@ def random_chain_cfg(rng):
     cfg = {name: rng.getrandbits(width) for name, width in CHAIN_FIELDS}
     cfg["stages"] = 0
     cfg["clip_enable"] = 0
+    # Wide mode needs a partner, which this testbench does not have
+    cfg["wide"] = 0
     return cfg
 
 
@@ -90,6 +92,7 @@ async def start(dut):
     dut.rst_n.value = 0
     dut.din.value = 0
     dut.chain_cfg.value = 0
+    dut.link_in.value = 0
     # Reset is applied before the first clock edge, so that no assertion samples the random initial state
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())

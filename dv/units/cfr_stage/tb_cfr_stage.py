@@ -10,8 +10,6 @@ import ref_cfr_stage as ref
 
 DEPTH = 192
 INDEX = 1
-# Clocks from a sample entering to the miss event of its peak
-MISS_DELAY = 33
 TAIL = DEPTH + 16
 # Closest bank switches the stage accepts at its input
 BANK_SWITCH_GAP = 512
@@ -49,6 +47,8 @@ class Bench:
         dut.cfg_threshold.value = 0
         dut.cfg_win_half.value = 0
         dut.cfg_pulse_bank.value = 0
+        dut.cfg_pulse_half0.value = 127
+        dut.cfg_pulse_half1.value = 127
         dut.mem_wr_en.value = 0
         dut.mem_wr_bank.value = 0
         dut.mem_wr_row.value = 0
@@ -113,12 +113,12 @@ class Bench:
         x_q = x_q[:cycles]
 
         settings = []
-        live = {"stages": 0, "threshold": 0, "win_half": 0, "pulse_bank": 0}
-        current = (0, 0, 0, 0)
+        current = (0, 0, 0, 0, (127, 127))
         for n in range(cycles):
             if n in commits:
                 live = commits[n]
-                current = (enabled(live["stages"]), live["threshold"], live["win_half"], live["pulse_bank"])
+                current = (enabled(live["stages"]), live["threshold"], live["win_half"], live["pulse_bank"],
+                           live["pulse_half"])
             settings.append(current)
         banks = [list(self.banks)] * cycles
         writes = []
@@ -130,7 +130,8 @@ class Bench:
             for row, word in enumerate(ref.bank_rows(*taps)):
                 writes.append((start, (bank, row, word)))
             self.banks[bank] = taps
-        y_i, y_q, missed, peaks = ref.stage(x_i, x_q, settings, banks)
+        y_i, y_q, result = ref.stage_full(x_i, x_q, settings, banks)
+        self.result = result
 
         out_i = []
         out_q = []
@@ -149,6 +150,7 @@ class Bench:
                 dut.cfg_threshold.value = cfg["threshold"]
                 dut.cfg_win_half.value = cfg["win_half"]
                 dut.cfg_pulse_bank.value = cfg["pulse_bank"]
+                dut.cfg_pulse_half0.value, dut.cfg_pulse_half1.value = cfg["pulse_half"]
             dut.in_i.value = int(x_i[n]) & 0xFFFF
             dut.in_q.value = int(x_q[n]) & 0xFFFF
             write = writes[0][1] if writes and writes[0][0] <= n else None
@@ -177,11 +179,11 @@ class Bench:
                 errors += 1
                 if errors <= 8:
                     dut._log.error(f"sample {m}: got {got}, expected {want}")
-        got_missed = [c - MISS_DELAY for c in miss_cycles]
-        limit = cycles - MISS_DELAY
-        want_missed = [n for n in missed if n < limit]
-        assert got_missed == want_missed, f"missed peaks {got_missed[:10]} expected {want_missed[:10]}"
+        want_events = [c for c in result.miss_events if c < cycles]
+        assert miss_cycles == want_events, f"miss events {miss_cycles[:10]} expected {want_events[:10]}"
         assert errors == 0, f"{errors} of {cycles} output samples differ"
+        peaks = [(n, g) for n, _, g in result.peaks]
+        missed = [n for n, _, _ in result.missed]
         return peaks, missed
 
 
@@ -192,8 +194,9 @@ def noise(rng, count, rms):
     )
 
 
-def cfg(stages=2, threshold=8000, win_half=3, pulse_bank=0):
-    return {"stages": stages, "threshold": threshold, "win_half": win_half, "pulse_bank": pulse_bank}
+def cfg(stages=2, threshold=8000, win_half=3, pulse_bank=0, pulse_half=(127, 127)):
+    return {"stages": stages, "threshold": threshold, "win_half": win_half, "pulse_bank": pulse_bank,
+            "pulse_half": tuple(pulse_half)}
 
 
 @cocotb.test()
@@ -385,3 +388,119 @@ async def miss_chain_spaced(dut):
     """Back-to-back pulses with every second one after a bank switch, the closest switches allowed."""
     await miss_chain(dut, 16, spacing=256, gap=BANK_SWITCH_GAP)
     await miss_chain(dut, 16, spacing=255, gap=BANK_SWITCH_GAP)
+
+
+LENGTHS = (0, 1, 3, 7, 8, 9, 40, 63, 64, 100, 119, 120, 121, 126, 127)
+
+
+@cocotb.test()
+async def pulse_lengths(dut):
+    """Random pulse lengths per bank by commit, at several peak densities."""
+    rng = np.random.default_rng(21)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    for rms in (3000, 7000, 11000):
+        count = 5000
+        x_i, x_q = noise(rng, count, rms)
+        commits = {}
+        bank = 0
+        for k, n in enumerate(range(0, count, 250)):
+            if k % 3 == 2:
+                bank ^= 1
+            lengths = (int(rng.choice(LENGTHS)), int(rng.choice(LENGTHS)))
+            commits[n] = cfg(threshold=int(rng.integers(5000, 12000)), win_half=int(rng.integers(0, 8)),
+                             pulse_bank=bank, pulse_half=lengths)
+        peaks, missed = await bench.segment(x_i, x_q, commits)
+        kinds = {kind for _, _, kind in bench.result.missed}
+        dut._log.info(f"rms {rms}: {len(peaks)} peaks, {len(missed)} missed, kinds {sorted(kinds)}")
+        assert peaks
+
+
+@cocotb.test()
+async def generator_busy_time(dut):
+    """One peak holds generator 0 from its allocation to its last index, which we measure for
+    each length. Then eight peaks on consecutive samples take all eight generators, and a ninth
+    peak takes generator 0 exactly when its occupation starts after that of the first ends and
+    it is due at least 23 clocks after the first."""
+    rng = np.random.default_rng(22)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    gen0 = dut.u_stage.g_gen[0].u_gen
+    for length in (0, 3, 8, 40, 119, 120, 126, 127):
+        first, last = ref.index_range(length)
+        occupied = last - first + 1
+
+        x_i = np.zeros(500, dtype=np.int64)
+        x_q = np.zeros(500, dtype=np.int64)
+        x_i[150] = 20000
+        held = {"alloc": None, "last": None}
+
+        async def watch():
+            clock = 0
+            while True:
+                await FallingEdge(dut.clk)
+                if int(dut.u_stage.alloc.value) & 1 and held["alloc"] is None:
+                    held["alloc"] = clock
+                if int(gen0.play_q.value):
+                    held["last"] = clock
+                clock += 1
+
+        watcher = cocotb.start_soon(watch())
+        peaks, _ = await bench.segment(x_i, x_q, {0: cfg(threshold=8000, win_half=0, pulse_half=(length, 0))})
+        watcher.cancel()
+        assert peaks == [(150, 0)], f"peaks {peaks}"
+        span = held["last"] - held["alloc"] + 1
+        dut._log.info(f"L {length}: occupation {occupied} clocks, generator 0 held {span} clocks")
+        assert span == 23 + occupied, f"L {length}: generator 0 held {span} clocks, occupation {occupied}"
+
+        # A generator holds one pulse in its row lead, so peaks due less than 23 clocks
+        # apart never share it, whatever the length
+        bound = max(occupied, 23)
+        for gap in (bound - 1, bound):
+            x_i = np.zeros(300 + gap, dtype=np.int64)
+            x_q = np.zeros(300 + gap, dtype=np.int64)
+            x_i[150:158] = 20000
+            x_i[150 + gap] = 20000
+            peaks, missed = await bench.segment(
+                x_i, x_q, {0: cfg(threshold=8000, win_half=0, pulse_half=(length, length))})
+            assert [g for _, g in peaks[:8]] == list(range(8)), f"L {length}: {peaks}"
+            ninth = [g for n, g in peaks if n == 150 + gap]
+            if gap < bound:
+                assert ninth == [] and missed == [150 + gap], f"L {length} gap {gap}: {peaks} {missed}"
+            else:
+                assert ninth == [0] and not missed, f"L {length} gap {gap}: {peaks} {missed}"
+
+
+@cocotb.test()
+async def queue_full(dut):
+    """Peaks wait 120 clocks with the shortest pulse, so a burst of them fills the queue of 16
+    and the rest are missed there, in the clocks the model gives."""
+    rng = np.random.default_rng(23)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    for burst in (17, 30, 60):
+        x_i = np.zeros(600, dtype=np.int64)
+        x_q = np.zeros(600, dtype=np.int64)
+        x_i[100 : 100 + burst] = 20000 - 100 * np.arange(burst) % 3
+        x_q[300 : 300 + burst // 2] = -15000
+        await bench.segment(x_i, x_q, {0: cfg(threshold=8000, win_half=0, pulse_half=(0, 5))})
+        full = [n for n, _, kind in bench.result.missed if kind == "full"]
+        dut._log.info(f"burst {burst}: {len(full)} peaks missed at a full queue")
+        assert full, "the burst did not fill the queue"
+
+
+@cocotb.test()
+async def late_peaks(dut):
+    """A commit that lengthens the pulse while short-pulse peaks still wait makes the next
+    peaks due before the head of the queue, and they are missed as late."""
+    rng = np.random.default_rng(24)
+    bench = Bench(dut)
+    await bench.start(make_banks(rng))
+    x_i, x_q = noise(rng, 1600, 7000)
+    commits = {0: cfg(threshold=7000, win_half=1, pulse_half=(8, 8)),
+               500: cfg(threshold=7000, win_half=1, pulse_half=(127, 127)),
+               1000: cfg(threshold=7000, win_half=1, pulse_half=(30, 100))}
+    await bench.segment(x_i, x_q, commits)
+    late = [n for n, _, kind in bench.result.missed if kind == "late"]
+    dut._log.info(f"{len(late)} late peaks")
+    assert late, "no peak was late"

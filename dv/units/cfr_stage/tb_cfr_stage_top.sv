@@ -13,6 +13,8 @@ module tb_cfr_stage_top
     input  logic [         15:0] cfg_threshold,
     input  logic [          2:0] cfg_win_half,
     input  logic                 cfg_pulse_bank,
+    input  logic [          6:0] cfg_pulse_half0,
+    input  logic [          6:0] cfg_pulse_half1,
     output logic                 out_marker,
     output logic [         15:0] out_i,
     output logic [         15:0] out_q,
@@ -36,6 +38,8 @@ module tb_cfr_stage_top
     cfr_cfg.stage[Index].threshold = cfg_threshold;
     cfr_cfg.stage[Index].win_half = cfg_win_half;
     cfr_cfg.pulse_bank = cfg_pulse_bank;
+    cfr_cfg.pulse_half[0] = cfg_pulse_half0;
+    cfr_cfg.pulse_half[1] = cfg_pulse_half1;
   end
 
   assign din.marker = in_marker;
@@ -46,6 +50,9 @@ module tb_cfr_stage_top
   logic                 rd_bank;
   logic [          4:0] rd_row;
   logic [PulseRowW-1:0] rd_data_q;
+  logic                 fill_valid;
+  logic                 fill_bank;
+  logic [PulseRowW-1:0] fill_data_q;
 
   mtp_cfr_stage #(
       .Index(Index)
@@ -54,13 +61,19 @@ module tb_cfr_stage_top
       .rst_n          (rst_n),
       .din            (din),
       .cfr_cfg        (cfr_cfg),
+      .wide           (1'b0),
       .dout           (dout),
       .miss_event     (miss_event),
       .pulse_rd_valid (rd_valid),
       .pulse_rd_bank  (rd_bank),
       .pulse_rd_row   (rd_row),
       .pulse_rd_data  (rd_data_q),
-      .pulse_bank_busy(bank_busy)
+      .fill_valid     (fill_valid),
+      .fill_bank      (fill_bank),
+      .fill_data      (fill_data_q),
+      .pulse_bank_busy(bank_busy),
+      .link_out       (),
+      .link_in        ('0)
   );
 
   assign out_marker = dout.marker;
@@ -78,6 +91,9 @@ module tb_cfr_stage_top
     end
     if (rd_valid) begin
       rd_data_q <= mem[rd_bank][rd_row];
+    end
+    if (fill_valid) begin
+      fill_data_q <= mem[fill_bank][0];
     end
   end
 

@@ -31,3 +31,4 @@ def test_cfr_stage_switch_spacing(capfd):
     out, err = capfd.readouterr()
     assert "a_bank_switch_spacing" in out + err, "the input check did not fire"
     assert "a_row_ready" not in out + err
+

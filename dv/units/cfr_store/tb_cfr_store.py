@@ -174,7 +174,7 @@ def pack_wr(chain, bank, row, data):
     return (((chain << 1 | bank) << 5 | row) << ROW_BITS) | data
 
 
-STORE_INPUTS = ("rd_valid", "rd_bank", "rd_row", "bank_busy", "wr_valid", "wr")
+STORE_INPUTS = ("rd_valid", "rd_bank", "rd_row", "fill_valid", "fill_bank", "bank_busy", "wr_valid", "wr")
 
 
 class Store:
@@ -183,6 +183,7 @@ class Store:
     def __init__(self):
         self.banks = [[None] * ROWS, [None] * ROWS]
         self.row_out = None
+        self.last_bank = None
         self.stats = {"writes": 0, "held": 0, "reads": 0, "read_beside_write": 0, "holds": 0}
 
 
@@ -220,6 +221,7 @@ async def store_cycle(dut, store, busy, read, write):
         bank, row = read
         assert store.banks[bank][row] is not None, "the test read a row it never wrote"
         store.row_out = store.banks[bank][row]
+        store.last_bank = bank
         store.stats["reads"] += 1
     await FallingEdge(dut.clk)
     return taken
@@ -271,6 +273,37 @@ async def pulse_store_rows(dut):
     assert stats["read_beside_write"] > 500 and stats["holds"] > 300
 
 
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def pulse_store_fill(dut):
+    """A row-0 fill of one busy bank beside a read of the other, each returned on its own port."""
+    rng = random.Random(48)
+    await start(dut, STORE_INPUTS)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    store = Store()
+    for bank in (0, 1):
+        for row in range(ROWS):
+            assert await store_cycle(dut, store, 0, None, (0, bank, row, rng.getrandbits(ROW_BITS)))
+    fills = 0
+    for _ in range(400):
+        fill_bank = rng.randrange(2)
+        read = (fill_bank ^ 1, rng.randrange(ROWS)) if rng.random() < 0.7 else None
+        fill = rng.random() < 0.5
+        dut.fill_valid.value = int(fill)
+        dut.fill_bank.value = fill_bank
+        await store_cycle(dut, store, 3, read, None)
+        dut.fill_valid.value = 0
+        if fill:
+            await Timer(1, unit="ps")
+            got = int(dut.fill_data.value)
+            assert got == store.banks[fill_bank][0], f"fill of bank {fill_bank}: {got:#x}"
+            fills += 1
+            # The read port shows its bank's macro, which the fill has just read
+            if store.last_bank == fill_bank:
+                store.row_out = store.banks[fill_bank][0]
+    assert fills > 150
+
+
 # Chain-level pulse write port of mtp_cfr
 
 STAGES = 3
@@ -278,8 +311,8 @@ LAT_STAGE = 192
 LAT_CFR = STAGES * LAT_STAGE + LAT_CLIP
 
 # mtp_chain_cfg_t, most significant field first
-CHAIN_FIELDS = [("enable", 1), ("carriers", 102), ("stages", 2), ("stage_cfg", 57),
-                ("clip_enable", 1), ("clip_threshold", 16), ("pulse_bank", 1), ("dpd", 26),
+CHAIN_FIELDS = [("enable", 1), ("wide", 1), ("carriers", 102), ("stages", 2), ("stage_cfg", 57),
+                ("clip_enable", 1), ("clip_threshold", 16), ("pulse_bank", 1), ("pulse_half", 14), ("dpd", 26),
                 ("out", 101), ("adapt", 57)]
 
 
@@ -301,7 +334,7 @@ async def chain_pulse_write(dut):
     until the commit that selects the other bank has passed every stage."""
     assert len(dut.chain_cfg) == sum(w for _, w in CHAIN_FIELDS), "chain_cfg layout changed"
     rng = random.Random(53)
-    await start(dut, ("din", "chain_cfg", "pulse_wr_valid", "pulse_wr"))
+    await start(dut, ("din", "chain_cfg", "pulse_wr_valid", "pulse_wr", "link_in"))
     dut.rst_n.value = 1
     await FallingEdge(dut.clk)
     cycle = 0

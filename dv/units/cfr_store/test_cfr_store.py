@@ -16,7 +16,7 @@ def test_cfr_clip():
 def test_cfr_pulse_store():
     sources = [PKG] + COMMON + [simrun.RTL / "cfr" / "mtp_cfr_pulse_store.sv"]
     simrun.run("mtp_cfr_pulse_store", "tb_cfr_store", sources, "cfr_pulse_store",
-               testcase="pulse_store_rows")
+               testcase=["pulse_store_rows", "pulse_store_fill"])
 
 
 def test_cfr_chain_pulse_write():

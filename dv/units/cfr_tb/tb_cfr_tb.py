@@ -36,6 +36,9 @@ def pack_chain_cfg(config, rng):
         clip_enable=int(config.clip_enable),
         clip_threshold=config.clip_threshold,
         pulse_bank=config.pulse_bank,
+        wide=0,
+        pulse_half0=127,
+        pulse_half1=127,
     )
     for stage in range(3):
         values[f"stage{stage}_threshold"] = config.thresholds[stage]
@@ -112,6 +115,7 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         dut.din.value = 0
+        dut.link_in.value = 0
         dut.chain_cfg.value = pack_chain_cfg(CfrConfig(), self.rng)
         self.pulse_wr_valid.value = 0
         self.pulse_wr.value = 0

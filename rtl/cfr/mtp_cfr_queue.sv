@@ -1,0 +1,178 @@
+// Peak queue of one CFR stage. A decided peak waits here, first in first out,
+// until the clock in which it is due, Lead clocks before its first row plays.
+// The head then takes the lowest-numbered free generator, or leaves as a miss
+// when none is free or when it was due earlier. A peak that meets a full queue
+// with no head leaving is a miss at once.
+module mtp_cfr_queue
+  import mtp_pkg::*;
+#(
+    parameter int unsigned Depth = 16
+) (
+    input  logic                        clk,
+    // The assertions sample rst_n in disable iff, which Verilator reports as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                        rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                        push,
+    input  logic                        push_lane,
+    input  logic                        push_bank,
+    input  logic    [   PulseHalfW-1:0] push_length,
+    input  mtp_iq_t                     push_scale,
+    input  logic    [CfrGenerators-1:0] gen_free,
+    output logic    [CfrGenerators-1:0] alloc,
+    output logic                        alloc_lane,
+    output logic                        alloc_bank,
+    output logic    [   PulseHalfW-1:0] alloc_length,
+    output mtp_iq_t                     alloc_scale,
+    output logic                        miss,
+    output logic    [              1:0] bank_held
+);
+
+  localparam int unsigned Generators = CfrGenerators;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned TimeW = 8;
+
+  typedef struct packed {
+    logic [TimeW-1:0]      due;
+    logic                  lane;
+    logic                  bank;
+    logic [PulseHalfW-1:0] length;
+    mtp_iq_t               scale;
+  } entry_t;
+
+  // Free-running time stamp
+  // A peak waits at most 120 clocks and is late by at most as much, so an 8-bit
+  // difference tells due, late and early apart.
+  logic [TimeW-1:0] now_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  // Incoming entry
+  // The first index is 8 * ((127 - L) >> 3), so the wait is that many clocks.
+  entry_t                  incoming;
+  logic   [PulseHalfW-1:0] lead_in;
+
+  assign lead_in = PulseHalfW'(PulseCentre) - push_length;
+
+  always_comb begin
+    incoming.due    = now_q + (TimeW'(lead_in) & ~TimeW'(7));
+    incoming.lane   = push_lane;
+    incoming.bank   = push_bank;
+    incoming.length = push_length;
+    incoming.scale  = push_scale;
+  end
+
+  // Storage
+  entry_t              mem_q      [Depth];
+  logic   [  PtrW-1:0] rd_ptr_q;
+  logic   [  PtrW-1:0] wr_ptr_q;
+  logic   [CountW-1:0] count_q;
+  logic   [ Depth-1:0] valid_q;
+
+  // Head
+  entry_t              head;
+  logic                head_valid;
+  logic   [ TimeW-1:0] wait_left;
+  logic                due;
+  logic                late;
+  logic                leave;
+  logic                bypass;
+  logic                accept;
+  logic                store;
+
+  assign head       = count_q != '0 ? mem_q[rd_ptr_q] : incoming;
+  assign head_valid = count_q != '0 || push;
+  assign wait_left  = head.due - now_q;
+  assign due        = head_valid && wait_left == '0;
+  assign late       = head_valid && wait_left[TimeW-1];
+  assign leave      = due || late;
+  assign bypass     = count_q == '0 && push && leave;
+  assign accept     = push && (32'(count_q) < Depth || leave);
+  assign store      = accept && !bypass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q  <= '0;
+      valid_q  <= '0;
+    end else begin
+      if (store) begin
+        wr_ptr_q          <= wr_ptr_q + 1'b1;
+        valid_q[wr_ptr_q] <= 1'b1;
+      end
+      if (leave && !bypass) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+        if (!(store && wr_ptr_q == rd_ptr_q)) begin
+          valid_q[rd_ptr_q] <= 1'b0;
+        end
+      end
+      count_q <= count_q + CountW'(store) - CountW'(leave && !bypass);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      mem_q[wr_ptr_q] <= incoming;
+    end
+  end
+
+  // Allocation
+  logic [Generators-1:0] lower_free;
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int g = 0; g < Generators; g++) begin
+      lower_free[g] = seen;
+      seen = seen || gen_free[g];
+    end
+  end
+
+  assign alloc        = due ? gen_free & ~lower_free : '0;
+  assign alloc_lane   = head.lane;
+  assign alloc_bank   = head.bank;
+  assign alloc_length = head.length;
+  assign alloc_scale  = head.scale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss <= 1'b0;
+    end else begin
+      miss <= (push && !accept) || late || (due && gen_free == '0);
+    end
+  end
+
+  // Banks of the waiting peaks
+  always_comb begin
+    bank_held = '0;
+    for (int k = 0; k < Depth; k++) begin
+      if (valid_q[k]) begin
+        bank_held[mem_q[k].bank] = 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= Depth);
+
+  a_count_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(valid_q) == 32'(count_q));
+
+  a_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc));
+
+  a_head_not_early_beyond :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid |-> late || wait_left <= TimeW'(120));
+`endif
+
+endmodule
