@@ -32,3 +32,12 @@ def test_cfr_stage_switch_spacing(capfd):
     assert "a_bank_switch_spacing" in out + err, "the input check did not fire"
     assert "a_row_ready" not in out + err
 
+
+def pair_sources():
+    files = [simrun.RTL / f for f in SOURCES] + simrun.read_filelist("cfr/cfr.f")
+    files.append(simrun.ROOT / "dv" / "units" / "cfr_stage" / "tb_cfr_stage_pair_top.sv")
+    return files
+
+
+def test_cfr_stage_wide_pair():
+    simrun.run("tb_cfr_stage_pair_top", "tb_cfr_stage_wide", pair_sources(), "cfr_stage_pair")
