@@ -1730,9 +1730,12 @@ with CFR on select an invalid pulse bank, none that selects the bank of the puls
 flight with any CFR setting, and none in the cycle of an import start. The marker
 reaches the stage after a delay between 1 and 600 clocks that the solver picks. Import rows are
 free, but only while a pulse import runs and only into its bank. The generator, row and bank
-counts are package constants, so the proof runs at the shipped sizes. Stages 1 and 2 and chains
-1 to 3 differ only by index. The power comparisons of the peak qualifier are cut to free values,
-and the data paths are not in the model.
+counts are package constants, so the proof runs at the shipped sizes, except the peak queue,
+which has two entries instead of 16. The pulse lengths come free with every commit, so pulses
+of every length and queue waits up to 120 clocks are in the model. The stage's ``wide`` input is
+tied low, so the proof covers one stage in normal mode and no wide pair. Stages 1 and 2 and
+chains 1 to 3 differ only by index. The power comparisons of the peak qualifier are cut to free
+values, and the data paths are not in the model.
 
 ``import_unselected``, ``applied_settled`` and ``import_not_applied`` close the stall in which a
 commit with CFR off selected the bank under import and the stage then held that bank busy until
@@ -1743,8 +1746,8 @@ marker arrives. That the engine count and the generators then let go within a pu
 read from the RTL and not proven, and no property bounds the length of the import itself.
 
 The proof assumes that a generator's row queue never runs dry (``a_row_ready`` in simulation).
-The Transmit path specification argues this from the 512-clock spacing of bank switches, and
-the proof does not. ``import_not_pending`` has no concurrent form, because ``mtp_cfg_banks`` does
+The Crest-factor reduction specification argues this from the row-0 copy, which the stage
+fills as soon as a bank applies, and the proof does not. ``import_not_pending`` has no concurrent form, because ``mtp_cfg_banks`` does
 not see whether the pending struct enables CFR on the chain. The LUT and coefficient inputs of
 the register file are tied off in this task.
 

@@ -31,46 +31,32 @@ module mtp_cfr_queue
   localparam int unsigned Generators = CfrGenerators;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned TimeW = 8;
+  localparam int unsigned WaitW = PulseHalfW;
 
   typedef struct packed {
-    logic [TimeW-1:0]      due;
     logic                  lane;
     logic                  bank;
     logic [PulseHalfW-1:0] length;
     mtp_iq_t               scale;
   } entry_t;
 
-  // Free-running time stamp
-  // A peak waits at most 120 clocks and is late by at most as much, so an 8-bit
-  // difference tells due, late and early apart.
-  logic [TimeW-1:0] now_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
-
   // Incoming entry
-  // The first index is 8 * ((127 - L) >> 3), so the wait is that many clocks.
-  entry_t                  incoming;
-  logic   [PulseHalfW-1:0] lead_in;
+  // The wait is the first index, 8 * ((127 - L) >> 3), at most 120 clocks.
+  entry_t             incoming;
+  logic   [WaitW-1:0] wait_in;
 
-  assign lead_in = PulseHalfW'(PulseCentre) - push_length;
-
-  always_comb begin
-    incoming.due    = now_q + (TimeW'(lead_in) & ~TimeW'(7));
-    incoming.lane   = push_lane;
-    incoming.bank   = push_bank;
-    incoming.length = push_length;
-    incoming.scale  = push_scale;
-  end
+  assign wait_in         = (WaitW'(PulseCentre) - push_length) & ~WaitW'(7);
+  assign incoming.lane   = push_lane;
+  assign incoming.bank   = push_bank;
+  assign incoming.length = push_length;
+  assign incoming.scale  = push_scale;
 
   // Storage
+  // Each entry counts down to the clock in which it is due, and an entry still
+  // waiting behind the head after that clock is marked late.
   entry_t              mem_q      [Depth];
+  logic   [ WaitW-1:0] wait_q     [Depth];
+  logic   [ Depth-1:0] late_q;
   logic   [  PtrW-1:0] rd_ptr_q;
   logic   [  PtrW-1:0] wr_ptr_q;
   logic   [CountW-1:0] count_q;
@@ -79,7 +65,6 @@ module mtp_cfr_queue
   // Head
   entry_t              head;
   logic                head_valid;
-  logic   [ TimeW-1:0] wait_left;
   logic                due;
   logic                late;
   logic                leave;
@@ -89,9 +74,8 @@ module mtp_cfr_queue
 
   assign head       = count_q != '0 ? mem_q[rd_ptr_q] : incoming;
   assign head_valid = count_q != '0 || push;
-  assign wait_left  = head.due - now_q;
-  assign due        = head_valid && wait_left == '0;
-  assign late       = head_valid && wait_left[TimeW-1];
+  assign late       = count_q != '0 && late_q[rd_ptr_q];
+  assign due        = head_valid && !late && (count_q != '0 ? wait_q[rd_ptr_q] : wait_in) == '0;
   assign leave      = due || late;
   assign bypass     = count_q == '0 && push && leave;
   assign accept     = push && (32'(count_q) < Depth || leave);
@@ -103,16 +87,29 @@ module mtp_cfr_queue
       wr_ptr_q <= '0;
       count_q  <= '0;
       valid_q  <= '0;
+      late_q   <= '0;
+      for (int k = 0; k < Depth; k++) begin
+        wait_q[k] <= '0;
+      end
     end else begin
-      if (store) begin
-        wr_ptr_q          <= wr_ptr_q + 1'b1;
-        valid_q[wr_ptr_q] <= 1'b1;
+      for (int k = 0; k < Depth; k++) begin
+        if (wait_q[k] != '0) begin
+          wait_q[k] <= wait_q[k] - 1'b1;
+        end else begin
+          late_q[k] <= 1'b1;
+        end
       end
       if (leave && !bypass) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
         if (!(store && wr_ptr_q == rd_ptr_q)) begin
           valid_q[rd_ptr_q] <= 1'b0;
         end
+      end
+      if (store) begin
+        wr_ptr_q          <= wr_ptr_q + 1'b1;
+        valid_q[wr_ptr_q] <= 1'b1;
+        wait_q[wr_ptr_q]  <= wait_in == '0 ? '0 : wait_in - 1'b1;
+        late_q[wr_ptr_q]  <= wait_in == '0;
       end
       count_q <= count_q + CountW'(store) - CountW'(leave && !bypass);
     end
@@ -170,9 +167,9 @@ module mtp_cfr_queue
   a_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc));
 
-  a_head_not_early_beyond :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid |-> late || wait_left <= TimeW'(120));
+  // A late entry is never the one that has just joined
+  a_late_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) late |-> count_q != '0);
 `endif
 
 endmodule

@@ -8,9 +8,10 @@ module mtp_cfr_stage
   import mtp_pkg::*;
   import mtp_cfr_pkg::*;
 #(
-    parameter int unsigned Index   = 0,
-    parameter int unsigned Depth   = LatCfrStage,
-    parameter bit          Partner = 1'b0
+    parameter int unsigned Index      = 0,
+    parameter int unsigned Depth      = LatCfrStage,
+    parameter bit          Partner    = 1'b0,
+    parameter int unsigned QueueDepth = 16
 ) (
     input  logic                                clk,
     // The assertions sample rst_n in disable iff, which Verilator reports as a synchronous use.
@@ -44,7 +45,6 @@ module mtp_cfr_stage
   localparam int unsigned GenLatency = 3;
   localparam int unsigned TreeLatency = 5;
   localparam int unsigned CentreTap = PulseCentre;
-  localparam int unsigned QueueDepth = 16;
 
   // Tap 0 of the peak at n is selected in clock n + StartOffset and its sum
   // reaches the subtraction with sample n - 127.
@@ -246,6 +246,7 @@ module mtp_cfr_stage
 
   // Only a pulse that starts at index 0 can take row 0 from the copy
   assign alloc_hit = row0_valid_q[alloc_bank] && alloc_length >= PulseHalfW'(PulseCentre - 7);
+
   // In wide mode both halves see every miss and only the lead raises it
   logic miss_wide_q;
 

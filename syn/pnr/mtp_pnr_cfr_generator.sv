@@ -1,4 +1,5 @@
-// Layout top for one CFR pulse generator, with the row-0 copies on one packed port
+// Layout top for one CFR pulse generator of a partner, the larger kind, with the row-0
+// copies on one packed port
 module mtp_pnr_cfr_generator
   import mtp_pkg::*;
 (
@@ -6,7 +7,9 @@ module mtp_pnr_cfr_generator
     input  logic                          rst_n,
     input  logic        [            2:0] slot,
     input  logic                          alloc,
+    input  logic                          alloc_lane,
     input  logic                          alloc_bank,
+    input  logic        [ PulseHalfW-1:0] alloc_length,
     input  logic                          alloc_hit,
     input  mtp_iq_t                       alloc_scale,
     output logic                          free,
@@ -17,6 +20,7 @@ module mtp_pnr_cfr_generator
     input  logic        [  PulseRowW-1:0] rd_data,
     output logic signed [           17:0] out_i,
     output logic signed [           17:0] out_q,
+    output logic                          out_cross,
     output logic        [            1:0] bank_use
 );
 
@@ -26,26 +30,30 @@ module mtp_pnr_cfr_generator
   assign row0_copy_rows[1] = row0_copy[PulseRowW+:PulseRowW];
 
   mtp_cfr_generator #(
-      .Index(0),
-      .Lead (25),
-      .RdLag(2)
+      .Index  (0),
+      .Lead   (23),
+      .RdLag  (2),
+      .Partner(1'b1)
   ) u_gen (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .slot       (slot),
-      .alloc      (alloc),
-      .alloc_bank (alloc_bank),
-      .alloc_hit  (alloc_hit),
-      .alloc_scale(alloc_scale),
-      .free       (free),
-      .row0_copy  (row0_copy_rows),
-      .rd_req     (rd_req),
-      .rd_bank    (rd_bank),
-      .rd_row     (rd_row),
-      .rd_data    (rd_data),
-      .out_i      (out_i),
-      .out_q      (out_q),
-      .bank_use   (bank_use)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot        (slot),
+      .alloc       (alloc),
+      .alloc_lane  (alloc_lane),
+      .alloc_bank  (alloc_bank),
+      .alloc_length(alloc_length),
+      .alloc_hit   (alloc_hit),
+      .alloc_scale (alloc_scale),
+      .free        (free),
+      .row0_copy   (row0_copy_rows),
+      .rd_req      (rd_req),
+      .rd_bank     (rd_bank),
+      .rd_row      (rd_row),
+      .rd_data     (rd_data),
+      .out_i       (out_i),
+      .out_q       (out_q),
+      .out_cross   (out_cross),
+      .bank_use    (bank_use)
   );
 
 endmodule

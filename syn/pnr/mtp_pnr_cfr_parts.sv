@@ -10,10 +10,19 @@ module mtp_pnr_cfr_parts
     input  logic           peak_enable,
     input  logic    [15:0] peak_threshold,
     input  logic    [ 2:0] peak_win_half,
+    input  logic           peak_wide,
     input  logic           peak_bank_in,
+    input  logic    [ 6:0] peak_length_in,
     output logic           peak,
+    output logic           peak_lane,
     output logic           peak_bank,
+    output logic    [ 6:0] peak_length,
+    output logic           peak_decided_wide,
     output mtp_iq_t        peak_scale,
+    output logic    [31:0] peak_power_out,
+    input  logic    [31:0] peak_power_in,
+    output mtp_iq_t        peak_scale_out,
+    input  mtp_iq_t        peak_scale_in,
 
     // Clipper
     input  mtp_tx_sample_t clip_din,
@@ -26,6 +35,9 @@ module mtp_pnr_cfr_parts
     input  logic                                  store_rd_bank,
     input  logic          [$clog2(PulseRows)-1:0] store_rd_row,
     output logic          [        PulseRowW-1:0] store_rd_data,
+    input  logic                                  store_fill_valid,
+    input  logic                                  store_fill_bank,
+    output logic          [        PulseRowW-1:0] store_fill_data,
     input  logic          [                  1:0] store_bank_busy,
     input  logic                                  store_wr_valid,
     output logic                                  store_wr_ready,
@@ -33,18 +45,28 @@ module mtp_pnr_cfr_parts
 );
 
   mtp_cfr_peak #(
-      .Latency(32)
+      .Latency(32),
+      .Partner(1'b1)
   ) u_peak (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .sample   (peak_sample),
-      .enable   (peak_enable),
-      .threshold(peak_threshold),
-      .win_half (peak_win_half),
-      .bank     (peak_bank_in),
-      .peak     (peak),
-      .peak_bank(peak_bank),
-      .scale    (peak_scale)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sample      (peak_sample),
+      .enable      (peak_enable),
+      .wide        (peak_wide),
+      .threshold   (peak_threshold),
+      .win_half    (peak_win_half),
+      .bank        (peak_bank_in),
+      .length      (peak_length_in),
+      .peak        (peak),
+      .peak_lane   (peak_lane),
+      .peak_bank   (peak_bank),
+      .peak_length (peak_length),
+      .decided_wide(peak_decided_wide),
+      .scale       (peak_scale),
+      .power_out   (peak_power_out),
+      .power_in    (peak_power_in),
+      .scale_out   (peak_scale_out),
+      .scale_in    (peak_scale_in)
   );
 
   mtp_cfr_clip #(
@@ -59,16 +81,19 @@ module mtp_pnr_cfr_parts
   );
 
   mtp_cfr_pulse_store u_pulse_store (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rd_valid (store_rd_valid),
-      .rd_bank  (store_rd_bank),
-      .rd_row   (store_rd_row),
-      .rd_data  (store_rd_data),
-      .bank_busy(store_bank_busy),
-      .wr_valid (store_wr_valid),
-      .wr_ready (store_wr_ready),
-      .wr       (store_wr)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_valid  (store_rd_valid),
+      .rd_bank   (store_rd_bank),
+      .rd_row    (store_rd_row),
+      .rd_data   (store_rd_data),
+      .fill_valid(store_fill_valid),
+      .fill_bank (store_fill_bank),
+      .fill_data (store_fill_data),
+      .bank_busy (store_bank_busy),
+      .wr_valid  (store_wr_valid),
+      .wr_ready  (store_wr_ready),
+      .wr        (store_wr)
   );
 
 endmodule

@@ -23,6 +23,8 @@ module mtp_fv_pulse_banks
   localparam int unsigned Generators = CfrGenerators;
   localparam int unsigned PeakLatency = 32;
   localparam int unsigned MaxStageDelay = 600;
+  // The peak queue is cut to two entries, which still fills and drains in every order
+  localparam int unsigned QueueDepth = 2;
 
   logic rst_n = 1'b0;
 
@@ -31,15 +33,15 @@ module mtp_fv_pulse_banks
   end
 
   // Register file side
-  mtp_cfg_t             cfg;
-  logic                 commit_marker;
-  logic                 pending;
-  mtp_bank_use_t        bank_use;
-  logic [MaxChains-1:0] pending_adapt;
-  logic                 import_accept;
-  logic                 imp_busy;
-  logic [MaxChains-1:0][1:0] pulse_valid;
-  logic [MaxChains-1:0][1:0] pulse_importing;
+  mtp_cfg_t                           cfg;
+  logic                               commit_marker;
+  logic                               pending;
+  mtp_bank_use_t                      bank_use;
+  logic          [MaxChains-1:0]      pending_adapt;
+  logic                               import_accept;
+  logic                               imp_busy;
+  logic          [MaxChains-1:0][1:0] pulse_valid;
+  logic          [MaxChains-1:0][1:0] pulse_importing;
 
   mtp_cfg_commit #(
       .NumChains(NumChains)
@@ -107,8 +109,9 @@ module mtp_fv_pulse_banks
     if (rst_n) begin
       assume (!take || !pending);
       assume (!take || !import_write);
-      assume (!take || !reads_pulse(snapshot.chain[0]) ||
-          pulse_valid[0][snapshot.chain[0].cfr.pulse_bank]);
+      assume (!take || !reads_pulse(
+          snapshot.chain[0]
+      ) || pulse_valid[0][snapshot.chain[0].cfr.pulse_bank]);
       assume (!take || !pulse_importing[0][snapshot.chain[0].cfr.pulse_bank]);
     end
   end
@@ -146,44 +149,57 @@ module mtp_fv_pulse_banks
   end
 
   // Stage and pulse store
-  mtp_tx_sample_t       din;
-  logic                 pulse_rd_valid;
-  logic                 pulse_rd_bank;
-  logic [          4:0] pulse_rd_row;
-  logic [PulseRowW-1:0] pulse_rd_data;
-  logic [          1:0] pulse_bank_busy;
-  logic                 pulse_wr_ready;
+  mtp_tx_sample_t                 din;
+  logic                           pulse_rd_valid;
+  logic                           pulse_rd_bank;
+  logic           [          4:0] pulse_rd_row;
+  logic           [PulseRowW-1:0] pulse_rd_data;
+  logic                           fill_valid;
+  logic                           fill_bank;
+  logic           [PulseRowW-1:0] fill_data;
+  logic           [          1:0] pulse_bank_busy;
+  logic                           pulse_wr_ready;
 
   assign din.marker = stage_marker;
   assign din.s      = sample;
 
   mtp_cfr_stage #(
-      .Index(0)
+      .Index     (0),
+      .QueueDepth(QueueDepth)
   ) u_stage (
       .clk            (clk),
       .rst_n          (rst_n),
       .din            (din),
       .cfr_cfg        (cfg.chain[0].cfr),
+      .wide           (1'b0),
       .dout           (),
       .miss_event     (),
       .pulse_rd_valid (pulse_rd_valid),
       .pulse_rd_bank  (pulse_rd_bank),
       .pulse_rd_row   (pulse_rd_row),
       .pulse_rd_data  (pulse_rd_data),
-      .pulse_bank_busy(pulse_bank_busy)
+      .fill_valid     (fill_valid),
+      .fill_bank      (fill_bank),
+      .fill_data      (fill_data),
+      .pulse_bank_busy(pulse_bank_busy),
+      .link_out       (),
+      .link_in        ('0)
   );
 
   mtp_cfr_pulse_store u_store (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rd_valid (pulse_rd_valid),
-      .rd_bank  (pulse_rd_bank),
-      .rd_row   (pulse_rd_row),
-      .rd_data  (pulse_rd_data),
-      .bank_busy(pulse_bank_busy),
-      .wr_valid (pulse_wr_valid),
-      .wr_ready (pulse_wr_ready),
-      .wr       (pulse_wr)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_valid  (pulse_rd_valid),
+      .rd_bank   (pulse_rd_bank),
+      .rd_row    (pulse_rd_row),
+      .rd_data   (pulse_rd_data),
+      .fill_valid(fill_valid),
+      .fill_bank (fill_bank),
+      .fill_data (fill_data),
+      .bank_busy (pulse_bank_busy),
+      .wr_valid  (pulse_wr_valid),
+      .wr_ready  (pulse_wr_ready),
+      .wr        (pulse_wr)
   );
 
   // Import writes come only from the import in flight, into its own bank
@@ -200,15 +216,15 @@ module mtp_fv_pulse_banks
   logic [1:0] written;
 
   assign committed_reads = reads_pulse(cfg.chain[0]);
-  assign pending_reads = pending && reads_pulse(u_commit.pending_cfg_q.chain[0]);
+  assign pending_reads   = pending && reads_pulse(u_commit.pending_cfg_q.chain[0]);
 
   for (genvar b = 0; b < 2; b++) begin : g_written
     assign written[b] = u_store.ram_we[b];
   end
 
   // Bank that applies to each input sample, and to each peak
-  logic       applied_bank_q = 1'b0;
-  logic       applied_bank;
+  logic                   applied_bank_q = 1'b0;
+  logic                   applied_bank;
   logic [PeakLatency-1:0] applied_history_q = '0;
   logic [PeakLatency-1:0] applied_seen_q = '0;
 
@@ -229,17 +245,18 @@ module mtp_fv_pulse_banks
     for (int b = 0; b < 2; b++) begin
       if (written[b] && pulse_wr.row == '0) begin
         row0_stale_q[b] <= 1'b1;
-      end else if (u_stage.row0_fill_q && u_stage.row0_bank_q == 1'(b)) begin
+      end else if ((u_stage.row0_fill_q && u_stage.row0_bank_q == 1'(b)) ||
+                   (u_stage.fill_capture_q && u_stage.fill_bank_q == 1'(b))) begin
         row0_stale_q[b] <= 1'b0;
       end
     end
   end
 
   // Induction helpers of the register file, the peak pipeline and the row-0 copy
-  // A generator waits Lead = 25 clocks at the stage depth of 192, so a pending pulse
-  // counts its phase from -24 up to -1
+  // A generator waits Lead = 23 clocks at the stage depth of 192, so a pending pulse
+  // counts its phase from -22 up to -1
   localparam int unsigned CfgDelay = 9;
-  localparam logic signed [5:0] FirstPhase = -6'sd24;
+  localparam logic signed [5:0] FirstPhase = -6'sd22;
 
   logic import_pulse;
   logic [PeakLatency-1:0] pipeline_ok;
@@ -281,13 +298,59 @@ module mtp_fv_pulse_banks
     if (rst_n) begin
       applied_tracks_stage : assert (applied_bank_q == u_stage.pulse_bank_q);
       peak_pipeline : assert (&pipeline_ok);
-      import_bank_invalid :
-      assert (!import_pulse || !pulse_valid[0][u_banks.imp_bank_q]);
-      committed_valid :
-      assert (!committed_reads || pulse_valid[0][cfg.chain[0].cfr.pulse_bank]);
+      import_bank_invalid : assert (!import_pulse || !pulse_valid[0][u_banks.imp_bank_q]);
+      committed_valid : assert (!committed_reads || pulse_valid[0][cfg.chain[0].cfr.pulse_bank]);
       pending_valid :
       assert (!pending_reads || pulse_valid[0][u_commit.pending_cfg_q.chain[0].cfr.pulse_bank]);
       row0_copy_fresh : assert ((u_stage.row0_valid_q & row0_stale_q) == '0);
+    end
+  end
+
+  // Queue occupancy
+  // Entries from the read pointer on, count of them, are the valid ones.
+  for (genvar k = 0; k < QueueDepth; k++) begin : g_queue_check
+    logic [$clog2(QueueDepth)-1:0] offset;
+
+    assign offset = $clog2(QueueDepth)'(k) - u_stage.u_queue.rd_ptr_q;
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        queue_valid_span :
+        assert (u_stage.u_queue.valid_q[k] == (32'(offset) < 32'(u_stage.u_queue.count_q)));
+        queue_lane_zero : assert (!u_stage.u_queue.valid_q[k] || !u_stage.u_queue.mem_q[k].lane);
+      end
+    end
+  end
+
+  // Lanes stay zero with wide clear
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      queue_count_range : assert (32'(u_stage.u_queue.count_q) <= QueueDepth);
+      queue_pointers :
+      assert (u_stage.u_queue.wr_ptr_q == $clog2(
+          QueueDepth
+      )'(u_stage.u_queue.rd_ptr_q + $clog2(
+          QueueDepth
+      )'(u_stage.u_queue.count_q)));
+      wide_pipeline_zero :
+      assert (!u_stage.u_peak.wide_cmp_q && !u_stage.u_peak.lane_q && !u_stage.u_peak.wide_q &&
+          !u_stage.u_peak.other_q_scale && !u_stage.wide_q);
+    end
+  end
+
+  for (genvar i = 0; i < CfgDelay; i++) begin : g_wide_check
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        wide_delay_zero : assert (!u_stage.u_peak.u_wide_delay.g_stages.stages_q[i]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < PeakLatency - CfgDelay - 2; i++) begin : g_lane_check
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        lane_pipeline_zero : assert (u_stage.u_peak.u_lane_delay.g_stages.stages_q[i] == '0);
+      end
     end
   end
 
@@ -304,8 +367,7 @@ module mtp_fv_pulse_banks
       // applies it only until a marker already on its way arrives, and never holds the
       // import beyond that and the pulses it started
       import_chain_mapped : assert (!imp_busy || u_banks.imp_chain_q == '0);
-      import_unselected :
-      assert (!import_pulse || !bank_use.pulse_selected[0][u_banks.imp_bank_q]);
+      import_unselected : assert (!import_pulse || !bank_use.pulse_selected[0][u_banks.imp_bank_q]);
       applied_settled :
       assert (marker_travel_q || commit_marker || applied_bank_q == cfg.chain[0].cfr.pulse_bank);
       import_not_applied :
@@ -314,6 +376,8 @@ module mtp_fv_pulse_banks
       request_playing_cover : cover (u_stage.gen_rd_req[0] && u_stage.g_gen[0].u_gen.play_q);
       start_from_copy_cover : cover (start_from_copy != '0);
       read_busy : assert (!pulse_rd_valid || pulse_bank_busy[pulse_rd_bank]);
+      fill_busy : assert (!fill_valid || pulse_bank_busy[fill_bank]);
+
     end
   end
 
@@ -327,6 +391,7 @@ module mtp_fv_pulse_banks
             u_commit.pending_cfg_q.chain[0].cfr.pulse_bank != 1'(b));
         write_not_applied : assert (!written[b] || applied_bank != 1'(b));
         write_not_read : assert (!written[b] || !(pulse_rd_valid && pulse_rd_bank == 1'(b)));
+        write_not_filled : assert (!written[b] || !(fill_valid && fill_bank == 1'(b)));
       end
     end
   end
@@ -344,8 +409,8 @@ module mtp_fv_pulse_banks
     logic       play_q;
     logic [1:0] bank_use;
 
-    assign pend_q   = u_stage.g_gen[g].u_gen.pend_q;
-    assign play_q   = u_stage.g_gen[g].u_gen.play_q;
+    assign pend_q = u_stage.g_gen[g].u_gen.pend_q;
+    assign play_q = u_stage.g_gen[g].u_gen.play_q;
     assign bank_use = u_stage.gen_bank_use[g];
 
     // Rows go to the pending pulse once its list has started, else to the playing one
@@ -353,21 +418,23 @@ module mtp_fv_pulse_banks
         u_stage.g_gen[g].u_gen.pend_bank_q : u_stage.g_gen[g].u_gen.play_bank_q;
 
     always_ff @(posedge clk) begin
-      request_q      <= rst_n && u_stage.gen_rd_req[g];
+      request_q <= rst_n && u_stage.gen_rd_req[g];
       request_bank_q <= u_stage.gen_rd_bank[g];
-      pend_keep_q    <= rst_n && pend_q && !u_stage.g_gen[g].u_gen.starting;
-      pend_bank_q    <= u_stage.g_gen[g].u_gen.pend_bank_q;
-      play_keep_q    <= rst_n && play_q && u_stage.g_gen[g].u_gen.tap_q != 8'(PulseTaps - 1);
-      play_bank_q    <= u_stage.g_gen[g].u_gen.play_bank_q;
+      pend_keep_q <= rst_n && pend_q && !u_stage.g_gen[g].u_gen.starting;
+      pend_bank_q <= u_stage.g_gen[g].u_gen.pend_bank_q;
+      play_keep_q    <= rst_n && play_q &&
+          u_stage.g_gen[g].u_gen.tap_q != u_stage.g_gen[g].u_gen.play_last_q;
+      play_bank_q <= u_stage.g_gen[g].u_gen.play_bank_q;
     end
 
     // Row queue of the generator
     // The queue is taken never to run dry, which is the generator's own simulation
-    // assertion and rests on the bank switch spacing. With that assumed, rows in the queue
-    // and in flight always make up the gap between the row being fetched and the row
-    // being played.
+    // assertion. With that assumed, rows in the queue and in flight always make up
+    // the gap between the row being fetched and the row being played.
     logic signed [ 5:0] phase;
     logic        [ 7:0] tap;
+    logic        [ 7:0] last;
+    logic        [ 7:0] left;
     logic        [31:0] consumed;
     logic        [31:0] queued;
     logic        [31:0] requested;
@@ -380,14 +447,18 @@ module mtp_fv_pulse_banks
         u_stage.g_gen[g].u_gen.pend_hit_q;
     assign phase = u_stage.g_gen[g].u_gen.pend_phase_q;
     assign tap = u_stage.g_gen[g].u_gen.tap_q;
+    assign last = u_stage.g_gen[g].u_gen.play_last_q;
+    assign left = u_stage.g_gen[g].u_gen.left_q;
     assign fetch_q = u_stage.g_gen[g].u_gen.fetch_q;
     assign pend_fetch_q = u_stage.g_gen[g].u_gen.pend_fetch_q;
     assign consumed = 32'd1 + 32'(tap[7:3]);
     assign queued = 32'(u_stage.g_gen[g].u_gen.queue_count_q) +
         32'(u_stage.g_gen[g].u_gen.capture_q[0]) + 32'(u_stage.g_gen[g].u_gen.capture_q[1]);
-    assign requested = fetch_q ? 32'(u_stage.g_gen[g].u_gen.fetch_row_q) : 32'd32;
-    assign first_row = u_stage.g_gen[g].u_gen.pend_hit_q ? 32'd1 : 32'd0;
-    assign play_left = play_q ? 32'd32 - consumed : 32'd0;
+    assign requested = fetch_q ? 32'(u_stage.g_gen[g].u_gen.fetch_row_q) :
+        32'(u_stage.g_gen[g].u_gen.fetch_last_q) + 32'd1;
+    assign first_row = u_stage.g_gen[g].u_gen.pend_hit_q ? 32'd1 :
+        32'(u_stage.g_gen[g].u_gen.first_row);
+    assign play_left = play_q ? 32'(last[7:3]) - 32'(tap[7:3]) : 32'd0;
 
     always_comb begin
       if (rst_n) begin
@@ -397,11 +468,24 @@ module mtp_fv_pulse_banks
 
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        pend_phase_range :
-        assert (!pend_q || (phase >= FirstPhase && phase <= -6'sd1));
-        play_tap_range : assert (!play_q || 32'(tap) < PulseTaps);
-        pend_after_play :
-        assert (!(pend_q && play_q) || 32'(tap) + 32'(-phase) >= PulseTaps);
+        pend_phase_range : assert (!pend_q || (phase >= FirstPhase && phase <= -6'sd1));
+        play_tap_range :
+        assert (!play_q || (32'(tap) < PulseTaps && tap <= last && 32'(last) < PulseTaps &&
+            (last[2:0] == 3'd7 || 32'(last) == PulseTaps - 1)));
+        play_left_count : assert (play_q ? left == last - tap : left == '0);
+        no_lag :
+        assert (!u_stage.g_gen[g].u_gen.lag_q && !u_stage.g_gen[g].u_gen.pend_lane_q &&
+            !u_stage.g_gen[g].u_gen.play_cross_q);
+        pend_after_play : assert (!(pend_q && play_q) || 32'(left) < 32'(-phase));
+        fetch_last_range :
+        assert (32'(u_stage.g_gen[g].u_gen.fetch_last_q) < PulseRows &&
+            (!fetch_q || u_stage.g_gen[g].u_gen.fetch_row_q <= u_stage.g_gen[g].u_gen.fetch_last_q));
+        fetch_last_pending :
+        assert (!(pend_q && pend_fetch_q) ||
+            u_stage.g_gen[g].u_gen.fetch_last_q == u_stage.g_gen[g].u_gen.last_row);
+        fetch_last_playing :
+        assert ((pend_q && pend_fetch_q) || !play_q ||
+            32'(u_stage.g_gen[g].u_gen.fetch_last_q) == 32'(last[7:3]));
         queue_range :
         assert (queued <= 32'd2 && !(u_stage.g_gen[g].u_gen.capture_q[0] &&
             u_stage.g_gen[g].u_gen.capture_q[1]));
@@ -410,8 +494,8 @@ module mtp_fv_pulse_banks
         capture_slot_1 :
         assert (!u_stage.g_gen[g].u_gen.capture_q[1] || u_stage.slot_q == 3'(g + 2));
         fetch_pending :
-        assert (!(pend_q && pend_fetch_q) || (fetch_q &&
-            u_stage.g_gen[g].u_gen.fetch_bank_q == u_stage.g_gen[g].u_gen.pend_bank_q &&
+        assert (!(pend_q && pend_fetch_q) || ((!fetch_q ||
+            u_stage.g_gen[g].u_gen.fetch_bank_q == u_stage.g_gen[g].u_gen.pend_bank_q) &&
             queued == play_left + requested - first_row));
         fetch_playing :
         assert ((pend_q && pend_fetch_q) || !fetch_q || (play_q &&
@@ -419,6 +503,8 @@ module mtp_fv_pulse_banks
         queue_playing :
         assert ((pend_q && pend_fetch_q) || !play_q || queued == requested - consumed);
         queue_idle : assert (play_q || (pend_q && pend_fetch_q) || (!fetch_q && queued == 0));
+        hit_from_row0 :
+        assert (!(pend_q && u_stage.g_gen[g].u_gen.pend_hit_q) || u_stage.g_gen[g].u_gen.first_row == '0);
         hit_valid :
         assert (!(pend_q && u_stage.g_gen[g].u_gen.pend_hit_q) ||
             u_stage.row0_valid_q[u_stage.g_gen[g].u_gen.pend_bank_q]);
@@ -430,8 +516,6 @@ module mtp_fv_pulse_banks
     always_ff @(posedge clk) begin
       if (rst_n) begin
         write_not_held : assert ((written & bank_use) == '0);
-        alloc_applied_bank :
-        assert (!u_stage.alloc[g] || u_stage.peak_bank == applied_history_q[PeakLatency-1]);
         request_own_bank :
         assert (!u_stage.gen_rd_req[g] || ((pend_q || play_q) &&
             u_stage.gen_rd_bank[g] == fetch_bank));
