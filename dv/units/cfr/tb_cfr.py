@@ -177,3 +177,42 @@ async def reset_mid_stream(dut):
     dut._log.info("%d samples checked, %d markers out", checked, marker_count)
     assert marker_count == 1, "only the marker after the last reset may come out"
     assert checked > LAT_CFR
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def clip_mode_follows_sample(dut):
+    """clip_wide gives, with every clip event, the wide bit of the clipped sample's commit,
+    also for clips just after a commit that changes the bit."""
+    rng = random.Random(13)
+    await start(dut)
+    cycles = 5 * LAT_CFR
+    marker_at = {3, 3 + LAT_CFR + 50, 3 + 2 * LAT_CFR + 160, 3 + 3 * LAT_CFR + 170}
+    samples = [rng.getrandbits(32) if rng.random() < 0.5 else 0 for _ in range(cycles)]
+    cfgs = []
+    mode = 0
+    for c in range(cycles):
+        if c in marker_at:
+            mode ^= 1
+        cfg = random_chain_cfg(rng)
+        cfg.update(wide=mode, clip_enable=1, clip_threshold=0)
+        cfgs.append(cfg)
+    dut.rst_n.value = 0
+    dut.din.value = 0
+    await FallingEdge(dut.clk)
+    seen = {0: 0, 1: 0}
+    applied = 0
+    modes = []
+    for c in range(cycles):
+        if c in marker_at:
+            applied = cfgs[c]["wide"]
+        modes.append(applied)
+        await FallingEdge(dut.clk)
+        if c >= LAT_CFR + 4 and int(dut.clip_event.value):
+            want = modes[c - LAT_CFR]
+            assert int(dut.clip_wide.value) == want, f"cycle {c}: clip_wide {int(dut.clip_wide.value)}, expected {want}"
+            seen[want] += 1
+        dut.rst_n.value = int(c >= 2)
+        dut.din.value = (int(c in marker_at) << 32) | samples[c]
+        dut.chain_cfg.value = pack_chain_cfg(cfgs[c])
+    dut._log.info(f"clips checked per mode: {seen}")
+    assert seen[0] > 100 and seen[1] > 100
