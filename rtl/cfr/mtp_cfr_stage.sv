@@ -358,9 +358,11 @@ module mtp_cfr_stage
   end
 
   always_ff @(posedge clk) begin
+    // A fill and a read of row 0 can land in the same clock, from different banks
     if (row0_fill_q) begin
       row0_copy_q[row0_bank_q] <= pulse_rd_data;
-    end else if (fill_capture_q) begin
+    end
+    if (fill_capture_q) begin
       row0_copy_q[fill_bank_q] <= fill_data;
     end
   end
@@ -553,6 +555,10 @@ module mtp_cfr_stage
 
   a_fill_busy :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> pulse_bank_busy[fill_bank]);
+
+  a_fill_other_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_capture_q && row0_fill_q |-> fill_bank_q != row0_bank_q);
 
   a_fill_beside_read :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -29,3 +29,8 @@ def test_cfr_bank_switches_straddled():
 
 def test_cfr_bank_rewritten_after_switch():
     run("bank_rewritten_after_switch")
+
+
+def test_cfr_wide_pair():
+    sources = SOURCES + [simrun.ROOT / "dv" / "units" / "cfr_tb" / "tb_cfr_pair_top.sv"]
+    simrun.run("tb_cfr_pair_top", "tb_cfr_tb_wide", sources, "cfr_tb_pair")
