@@ -34,9 +34,10 @@ module tb_dpd_top
   mtp_tx_pair_t pair;
   mtp_lut_wr_t lut_wr;
 
-  // Fields other than dpd are all ones, which the unit must ignore
+  // Fields other than dpd are all ones, which the unit must ignore, and the chain is not wide
   always_comb begin
     chain_cfg = '1;
+    chain_cfg.wide = 1'b0;
     chain_cfg.dpd.bypass = cfg_bypass;
     chain_cfg.dpd.lut_bank = cfg_lut_bank;
     chain_cfg.dpd.branch_en = cfg_branch_en;

@@ -24,8 +24,9 @@ INITIAL_RESET = 60
 READY_SLACK = 2
 
 # Packed layouts
-CHAIN_CFG_WIDTH = 364
+CHAIN_CFG_WIDTH = 379
 DPD_SLICE_LSB = 158
+WIDE_BIT = 377
 LUT_WR_WIDTH = 44
 RAIL_MASK = 0xFFFF
 
@@ -55,11 +56,12 @@ def dpd_slice(config):
             | (cross_d << 8) | cross_e)
 
 
-def chain_cfg_word(config, rng):
-    """The chain configuration with random bits outside the predistorter slice."""
+def chain_cfg_word(config, rng, wide=False):
+    """The chain configuration with random bits outside the predistorter slice and the wide bit."""
     word = rng.getrandbits(CHAIN_CFG_WIDTH)
     word &= ~(((1 << 26) - 1) << DPD_SLICE_LSB)
-    return word | (dpd_slice(config) << DPD_SLICE_LSB)
+    word &= ~(1 << WIDE_BIT)
+    return word | (dpd_slice(config) << DPD_SLICE_LSB) | (int(wide) << WIDE_BIT)
 
 
 def signed16(value):
