@@ -4,11 +4,15 @@
 // The configuration slice is loaded when the commit marker reaches the
 // actuator and then travels with each pair, so a pair uses one bank throughout.
 // While the coefficient manager owns the bank select, its select replaces the
-// configured bank two clocks later, with no marker.
+// configured bank two clocks later, with no marker. In wide mode the chain is
+// one half of a pair, and the filter and sample windows take the other lanes
+// from the other half over the link.
 module mtp_dpd
   import mtp_pkg::*;
   import mtp_dpd_pkg::*;
-(
+#(
+    parameter bit Partner = 1'b0
+) (
     input  logic                 clk,
     // The assertions sample rst_n in disable iff, which Verilator reports as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
@@ -18,7 +22,7 @@ module mtp_dpd
     // logic uses this copy and rst_n drives reset pins only
     input  logic                 out_of_reset,
     input  mtp_tx_sample_t       composite,
-    // Only the dpd field of the chain configuration is used here.
+    // Only the dpd and wide fields of the chain configuration are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  mtp_chain_cfg_t       chain_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,6 +37,9 @@ module mtp_dpd
     // Left open, the bank select is the configured one
     input  logic                 lut_bank_own = 1'b0,
     input  logic                 lut_bank_sel = 1'b0,
+    // Other half of a wide pair, left open where there is none
+    output mtp_dpd_link_t        link_out,
+    input  mtp_dpd_link_t        link_in = '0,
     output logic                 hb_sat_event,
     output logic           [1:0] dpd_sat_event
 );
@@ -69,13 +76,28 @@ module mtp_dpd
   endfunction
 
   // Half-band interpolator
+  mtp_iq_t link_composite_q;
+  mtp_pair_t hb_early;
   mtp_tx_pair_t hb_pair;
   logic marker_pending;
 
-  mtp_dpd_hb u_hb (
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_composite_q <= '0;
+    end else begin
+      link_composite_q <= composite.s;
+    end
+  end
+
+  mtp_dpd_hb #(
+      .Partner(Partner)
+  ) u_hb (
       .clk           (clk),
       .rst_n         (rst_n),
       .composite     (composite),
+      .wide_cfg      (chain_cfg.wide),
+      .other         (link_in.composite),
+      .early         (hb_early),
       .pair          (hb_pair),
       .sat_event     (hb_sat_event),
       .marker_pending(marker_pending)
@@ -141,42 +163,69 @@ module mtp_dpd
     assign stage_cfg[p] = cfg_pipe_q;
   end
 
-  // Magnitude per lane
+  // Mode of each stage, loaded with the marker below
+  logic [ActDepth-1:0] stage_wide;
+
+  // Magnitude per lane, one clock ahead of the pair, so the link can carry the
+  // addresses to the other half before its window takes them
   logic [15:0] mag[Lanes];
 
   mtp_mag u_mag0 (
       .clk   (clk),
-      .sample(hb_pair.p.s0),
+      .sample(hb_early.s0),
       .mag   (mag[0])
   );
 
   mtp_mag u_mag1 (
       .clk   (clk),
-      .sample(hb_pair.p.s1),
+      .sample(hb_early.s1),
       .mag   (mag[1])
   );
 
-  // Envelope window, newest first: m[2n+1], m[2n], m[2n-1], m[2n-2], m[2n-3]
+  // Envelope window, newest first: m[2n+1], m[2n], m[2n-1], m[2n-2], m[2n-3].
+  // In wide mode entries 2 and 3 hold the other half's pair, of the clock before in the
+  // lead and of the same clock in the partner, and entry 4 our own s1 of the clock before.
+  mtp_dpd_env_t env_early_q[Lanes];
   mtp_dpd_env_t env_cur_q[Lanes];
   mtp_dpd_env_t env_prev_q[Lanes];
+  mtp_dpd_env_t env_other_cur_q[Lanes];
+  mtp_dpd_env_t env_other_prev_q[Lanes];
   mtp_dpd_env_t env_prev2_q;
+  mtp_dpd_env_t env_other[Lanes];
   mtp_dpd_env_t env_window[Window];
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      env_cur_q[l]  <= lut_address(mag[l]);
+      env_early_q[l] <= lut_address(mag[l]);
+      env_cur_q[l] <= env_early_q[l];
       env_prev_q[l] <= env_cur_q[l];
+      env_other_cur_q[l] <= link_in.env[l];
+      env_other_prev_q[l] <= env_other_cur_q[l];
     end
     env_prev2_q <= env_prev_q[1];
   end
 
-  assign env_window = '{env_cur_q[1], env_cur_q[0], env_prev_q[1], env_prev_q[0], env_prev2_q};
+  for (genvar l = 0; l < Lanes; l++) begin : g_env_other
+    assign env_other[l] = Partner ? env_other_cur_q[l] : env_other_prev_q[l];
+  end
+
+  always_comb begin
+    if (stage_wide[EnvStage]) begin
+      env_window = '{env_cur_q[1], env_cur_q[0], env_other[1], env_other[0], env_prev_q[1]};
+    end else begin
+      env_window = '{env_cur_q[1], env_cur_q[0], env_prev_q[1], env_prev_q[0], env_prev2_q};
+    end
+  end
 
   // Sample window, in the same order
-  mtp_pair_t sample_cur;
+  mtp_pair_t sample_early;
+  mtp_pair_t sample_cur_q;
   mtp_pair_t sample_prev_q;
+  mtp_pair_t sample_other_cur_q;
+  mtp_pair_t sample_other_prev_q;
   mtp_iq_t   sample_prev2_q;
-  mtp_iq_t   sample_window  [Window];
+  mtp_pair_t sample_other;
+  mtp_iq_t   sample_window       [Window];
 
   mtp_delay #(
       .data_t(mtp_pair_t),
@@ -185,36 +234,39 @@ module mtp_dpd
   ) u_sample_delay (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (hb_pair.p),
-      .q    (sample_cur)
+      .d    (hb_early),
+      .q    (sample_early)
   );
 
   always_ff @(posedge clk) begin
-    sample_prev_q  <= sample_cur;
-    sample_prev2_q <= sample_prev_q.s1;
+    sample_cur_q        <= sample_early;
+    sample_prev_q       <= sample_cur_q;
+    sample_prev2_q      <= sample_prev_q.s1;
+    sample_other_cur_q  <= link_in.sample;
+    sample_other_prev_q <= sample_other_cur_q;
   end
 
-  assign sample_window = '{
-          sample_cur.s1,
-          sample_cur.s0,
+  assign sample_other = Partner ? sample_other_cur_q : sample_other_prev_q;
+
+  always_comb begin
+    if (stage_wide[SampleStage]) begin
+      sample_window = '{
+          sample_cur_q.s1,
+          sample_cur_q.s0,
+          sample_other.s1,
+          sample_other.s0,
+          sample_prev_q.s1
+      };
+    end else begin
+      sample_window = '{
+          sample_cur_q.s1,
+          sample_cur_q.s0,
           sample_prev_q.s1,
           sample_prev_q.s0,
           sample_prev2_q
       };
-
-  // Bypass path
-  mtp_pair_t bypass_pair;
-
-  mtp_delay #(
-      .data_t(mtp_pair_t),
-      .Depth (ActDepth - 1 - SampleStage),
-      .Reset (1'b0)
-  ) u_bypass_delay (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (sample_cur),
-      .q    (bypass_pair)
-  );
+    end
+  end
 
   // LUT write port
   logic [1:0] bank_busy;
@@ -282,6 +334,45 @@ module mtp_dpd
       wr_entry_q  <= lut_wr.entry;
       wr_gain_q   <= lut_wr.gain;
     end
+  end
+
+  // Mode, loaded with the marker like the slice
+  logic wide_now;
+  logic wide_q;
+  logic [ActDepth-1:1] wide_pipe_q;
+
+  assign wide_now   = hb_pair.marker ? chain_cfg.wide : wide_q;
+  assign stage_wide = {wide_pipe_q, wide_now};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wide_q      <= 1'b0;
+      wide_pipe_q <= '0;
+    end else begin
+      wide_q      <= wide_now;
+      wide_pipe_q <= stage_wide[ActDepth-2:0];
+    end
+  end
+
+  // Bypass path
+  mtp_pair_t bypass_pair;
+
+  mtp_delay #(
+      .data_t(mtp_pair_t),
+      .Depth (ActDepth - 1 - SampleStage),
+      .Reset (1'b0)
+  ) u_bypass_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (sample_cur_q),
+      .q    (bypass_pair)
+  );
+
+  // Link to the other half, from flops only
+  assign link_out.composite = link_composite_q;
+  assign link_out.sample = sample_early;
+  for (genvar l = 0; l < Lanes; l++) begin : g_link_env
+    assign link_out.env[l] = env_early_q[l];
   end
 
   // Branches
@@ -502,6 +593,10 @@ module mtp_dpd
   a_owned_lag :
   assert property (@(posedge clk) disable iff (!rst_n)
       own_hist_q[2] |-> cfg_now.lut_bank == sel_hist_q[2]);
+
+  // The mode changes only with a marker
+  a_wide_with_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) wide_now != wide_q |-> hb_pair.marker);
 
   a_no_write_in_reset :
   assert property (@(posedge clk) !rst_n |-> !lut_wr_ready);

@@ -1,17 +1,26 @@
 // Half-band interpolation by two of the composite stream into sample pairs.
 // The even output z[2n] is the symmetric filter, built from five pre-adds of
 // mirrored samples and five multiplies per rail, and the odd output z[2n+1] is
-// s[n-4] taken from the same delay line. The input is padded so that a pair
-// leaves exactly LatHb clocks after its newest composite sample.
+// s[n-4] taken from the same delay line. In wide mode the taps alternate
+// between this half's lane and the other half's, so the same filter runs on
+// the interleaved stream. The input is padded so that a pair leaves exactly
+// LatHb clocks after its newest composite sample.
 module mtp_dpd_hb
   import mtp_pkg::*;
-(
+#(
+    parameter bit Partner = 1'b0
+) (
     input  logic           clk,
     // The assertion samples rst_n in disable iff, which Verilator reports as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
     input  logic           rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  mtp_tx_sample_t composite,
+    input  logic           wide_cfg,
+    // Composite sample of the other half, one clock late
+    input  mtp_iq_t        other,
+    // The pair one clock ahead of pair, which the actuator starts from
+    output mtp_pair_t      early,
     output mtp_tx_pair_t   pair,
     output logic           sat_event,
     output logic           marker_pending
@@ -26,7 +35,10 @@ module mtp_dpd_hb
   localparam int unsigned Shift = 15;
   localparam logic signed [HbAccW-1:0] RoundBias = 1 << (Shift - 1);
   localparam int unsigned ComputeDepth = 7;
-  localparam int unsigned PadDepth = LatHb - ComputeDepth;
+  localparam int unsigned PadDepth = LatHb - ComputeDepth - 1;
+  localparam int unsigned OtherSpan = Span / 2 + 1;
+  // The other lane of wide tap 2k + 1 is its entry k + 1 in the lead and k in the partner
+  localparam int unsigned OtherShift = Partner ? 0 : 1;
   localparam int unsigned WarmClocks = LatHb + Span;
   localparam int unsigned WarmW = $clog2(WarmClocks + 1);
 
@@ -34,8 +46,24 @@ module mtp_dpd_hb
     return (r == 0) ? sample.i : sample.q;
   endfunction
 
+  // Mode, loaded with the marker
+  logic wide_q;
+  logic wide_in;
+
+  assign wide_in = composite.marker ? wide_cfg : wide_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wide_q <= 1'b0;
+    end else begin
+      wide_q <= wide_in;
+    end
+  end
+
   // Input padding
   mtp_iq_t padded;
+  mtp_iq_t other_padded;
+  logic wide_padded;
 
   mtp_delay #(
       .data_t(mtp_iq_t),
@@ -48,18 +76,67 @@ module mtp_dpd_hb
       .q    (padded)
   );
 
-  // Delay line, history_q[k] = s[n-k], zero after reset like the samples before it
+  mtp_delay #(
+      .data_t(mtp_iq_t),
+      .Depth (PadDepth - 1),
+      .Reset (1'b1)
+  ) u_other_pad (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (other),
+      .q    (other_padded)
+  );
+
+  mtp_delay #(
+      .data_t(logic),
+      .Depth (PadDepth),
+      .Reset (1'b1)
+  ) u_wide_pad (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (wide_in),
+      .q    (wide_padded)
+  );
+
+  // Delay lines, zero after reset like the samples before it. history_q[k] is this
+  // half's lane k clocks back and other_q[k] the other half's.
   mtp_iq_t history_q[Span];
+  mtp_iq_t other_q[OtherSpan];
+  logic history_wide_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned k = 0; k < Span; k++) begin
         history_q[k] <= '0;
       end
+      for (int unsigned k = 0; k < OtherSpan; k++) begin
+        other_q[k] <= '0;
+      end
+      history_wide_q <= 1'b0;
     end else begin
       history_q[0] <= padded;
       for (int unsigned k = 1; k < Span; k++) begin
         history_q[k] <= history_q[k-1];
+      end
+      other_q[0] <= other_padded;
+      for (int unsigned k = 1; k < OtherSpan; k++) begin
+        other_q[k] <= other_q[k-1];
+      end
+      history_wide_q <= wide_padded;
+    end
+  end
+
+  // Filter taps, tap[k] = s[n-k] in either mode
+  mtp_iq_t tap[Span];
+
+  always_comb begin
+    for (int unsigned k = 0; k < Span; k++) begin
+      if (!history_wide_q) begin
+        tap[k] = history_q[k];
+      end else if (k % 2 == 0) begin
+        tap[k] = history_q[k/2];
+      end else begin
+        tap[k] = other_q[k/2+OtherShift];
       end
     end
   end
@@ -74,7 +151,7 @@ module mtp_dpd_hb
   ) u_odd (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (history_q[PassTap]),
+      .d    (tap[PassTap]),
       .q    (odd_sample)
   );
 
@@ -97,7 +174,7 @@ module mtp_dpd_hb
     // Mirrored pre-adds
     always_ff @(posedge clk) begin
       for (int unsigned t = 0; t < Pairs; t++) begin
-        pre_q[t] <= PreW'(rail(history_q[t], r)) + PreW'(rail(history_q[Span-1-t], r));
+        pre_q[t] <= PreW'(rail(tap[t], r)) + PreW'(rail(tap[Span-1-t], r));
       end
     end
 
@@ -160,27 +237,45 @@ module mtp_dpd_hb
 
   assign warm = warm_count_q == WarmW'(WarmClocks);
 
-  // Output
-  assign pair.marker = marker_q[LatHb-1];
+  // Output, registered once more after the early copy
   // The filter pipeline behind the delay line is not reset, so its output is held at zero
   // until the zeros of the reset delay line have reached it.
   logic flushed;
+  logic sat_any_q;
 
   assign flushed = warm_count_q >= WarmW'(ComputeDepth);
 
-  assign pair.p.s0.i = flushed ? even_rail[0] : '0;
-  assign pair.p.s0.q = flushed ? even_rail[1] : '0;
-  assign pair.p.s1 = flushed ? odd_sample : '0;
-  assign sat_event = warm && (|even_sat);
+  assign early.s0.i = flushed ? even_rail[0] : '0;
+  assign early.s0.q = flushed ? even_rail[1] : '0;
+  assign early.s1 = flushed ? odd_sample : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair.p <= '0;
+    end else begin
+      pair.p <= early;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sat_any_q <= |even_sat;
+  end
+
+  assign pair.marker = marker_q[LatHb-1];
+  assign sat_event   = warm && sat_any_q;
 
 `ifndef SYNTHESIS
   initial begin
-    assert (LatHb > ComputeDepth)
+    assert (LatHb > ComputeDepth + 2)
     else $error("mtp_dpd_hb: LatHb too small for the filter pipeline");
   end
 
   a_marker_latency :
   assert property (@(posedge clk) disable iff (!rst_n) composite.marker |-> ##LatHb pair.marker);
+
+  // The mode changes only with a marker
+  a_wide_with_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) wide_in != wide_q |-> composite.marker);
 `endif
 
 endmodule

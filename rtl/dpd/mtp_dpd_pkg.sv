@@ -18,6 +18,13 @@ package mtp_dpd_pkg;
     logic signed [TermW-1:0] i;
   } mtp_dpd_term_t;
 
+  // Traffic to the other half of a wide pair, all of it from flops
+  typedef struct packed {
+    mtp_iq_t            composite;
+    mtp_pair_t sample;
+    mtp_dpd_env_t [1:0] env;
+  } mtp_dpd_link_t;
+
   // Branch timing, in clocks after its envelope input
   localparam int unsigned BranchBankLead = 1;
   localparam int unsigned BranchSampleLead = 4;

@@ -30,3 +30,16 @@ def test_dpd_reset():
 
 def test_dpd_write_in_first_clock_after_reset():
     run("write_in_first_clock_after_reset")
+
+
+def run_pair(testcase):
+    sources = SOURCES + [simrun.ROOT / "dv" / "units" / "dpd_tb" / "tb_dpd_pair.sv"]
+    simrun.run("tb_dpd_pair", "tb_dpd_wide_tb", sources, "dpd_pair_tb", testcase=testcase)
+
+
+def test_dpd_wide_owned_swaps():
+    run_pair("wide_owned_swaps_under_writes")
+
+
+def test_dpd_wide_reset():
+    run_pair("wide_reset_mid_traffic")
