@@ -28,6 +28,8 @@ module tb_dpd_pair_top
     output logic        partner_marker,
     output logic [63:0] lead_ref,
     output logic [63:0] partner_ref,
+    output logic        lead_ref_marker,
+    output logic        partner_ref_marker,
     input  logic        lut_wr_valid,
     output logic        lut_wr_ready,
     output logic        lead_ready,
@@ -142,5 +144,7 @@ module tb_dpd_pair_top
   assign partner_marker = partner_pair.marker;
   assign lead_ref = lead_ref_pair.p;
   assign partner_ref = partner_ref_pair.p;
+  assign lead_ref_marker = lead_ref_pair.marker;
+  assign partner_ref_marker = partner_ref_pair.marker;
 
 endmodule

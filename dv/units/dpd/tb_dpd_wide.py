@@ -105,6 +105,8 @@ class PairHarness:
             partner_marker=int(dut.partner_marker.value),
             lead_ref=rail_pair(dut.lead_ref.value),
             partner_ref=rail_pair(dut.partner_ref.value),
+            lead_ref_marker=int(dut.lead_ref_marker.value),
+            partner_ref_marker=int(dut.partner_ref_marker.value),
             lead_hb_sat=int(dut.lead_hb_sat.value),
             partner_hb_sat=int(dut.partner_hb_sat.value),
             lead_dpd_sat=int(dut.lead_dpd_sat.value),
@@ -229,6 +231,8 @@ class PairHarness:
                     if out[half] != y[index][m] or out[f"{half}_dpd_sat"] != dpd_sat[index][m]:
                         error(f"{half} clock {m} ({'wide' if cfgs[m]['wide'] else 'normal'}): got {out[half]} "
                               f"sat {out[f'{half}_dpd_sat']}, expected {y[index][m]} sat {dpd_sat[index][m]}")
+                if out[f"{half}_ref_marker"] != int(h in markers_in):
+                    error(f"{half} ref_pair marker at cycle {cycle} is {out[f'{half}_ref_marker']}")
                 if h >= FIRST_CHECKED:
                     if out[f"{half}_hb_sat"] != int(hb_sat[index][h]):
                         error(f"{half} hb_sat of clock {h}: got {out[f'{half}_hb_sat']}")
