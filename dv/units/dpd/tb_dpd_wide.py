@@ -18,8 +18,6 @@ DRAIN_STALL_LIMIT = 1024
 RESET_CFG = dict(wide=0, bypass=1, lut_bank=0, branch_en=0, cross_d=[0] * 4, cross_e=[0] * 4)
 IDENTITY = (16384, 0)
 WIDE_RATE_MHZ = 2 * filters.DAC_RATE_MHZ
-
-# Both halves run the same configuration, so their readies must agree in every clock
 HALVES = ("lead", "partner")
 
 
@@ -150,6 +148,7 @@ class PairHarness:
                 dut.lut_wr_valid.value = 0
 
             await ReadOnly()
+            # Both halves run the same configuration, so their readies agree in every clock
             lead_ready = int(dut.lead_ready.value)
             partner_ready = int(dut.partner_ready.value)
             assert lead_ready == partner_ready, f"readies differ at cycle {self.cycle}"
