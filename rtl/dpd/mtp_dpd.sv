@@ -79,6 +79,7 @@ module mtp_dpd
   mtp_iq_t link_composite_q;
   mtp_pair_t hb_early;
   mtp_tx_pair_t hb_pair;
+  logic hb_wide;
   logic marker_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,6 +100,7 @@ module mtp_dpd
       .other         (link_in.composite),
       .early         (hb_early),
       .pair          (hb_pair),
+      .pair_wide     (hb_wide),
       .sat_event     (hb_sat_event),
       .marker_pending(marker_pending)
   );
@@ -594,9 +596,10 @@ module mtp_dpd
   assert property (@(posedge clk) disable iff (!rst_n)
       own_hist_q[2] |-> cfg_now.lut_bank == sel_hist_q[2]);
 
-  // The mode changes only with a marker
-  a_wide_with_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) wide_now != wide_q |-> hb_pair.marker);
+  // The filter loads the mode when the marker enters it and the actuator when it leaves, so
+  // both see the same mode for every pair while chain_cfg holds still between the two
+  a_same_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) wide_now == hb_wide);
 
   a_no_write_in_reset :
   assert property (@(posedge clk) !rst_n |-> !lut_wr_ready);

@@ -22,6 +22,8 @@ module mtp_dpd_hb
     // The pair one clock ahead of pair, which the actuator starts from
     output mtp_pair_t      early,
     output mtp_tx_pair_t   pair,
+    // Mode in which the leaving pair was filtered
+    output logic           pair_wide,
     output logic           sat_event,
     output logic           marker_pending
 );
@@ -155,6 +157,17 @@ module mtp_dpd_hb
       .q    (odd_sample)
   );
 
+  mtp_delay #(
+      .data_t(logic),
+      .Depth (ComputeDepth),
+      .Reset (1'b1)
+  ) u_wide_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (history_wide_q),
+      .q    (pair_wide)
+  );
+
   // Filtered lane
   logic signed [SampleW-1:0] even_rail[Rails];
   logic [Rails-1:0] even_sat;
@@ -272,10 +285,6 @@ module mtp_dpd_hb
 
   a_marker_latency :
   assert property (@(posedge clk) disable iff (!rst_n) composite.marker |-> ##LatHb pair.marker);
-
-  // The mode changes only with a marker
-  a_wide_with_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) wide_in != wide_q |-> composite.marker);
 `endif
 
 endmodule
