@@ -237,13 +237,15 @@ which a pair is at the DAC port.
 Ramp gain
     R(t) is 0 when the chain is disabled for the pair at the DAC port in clock t. Otherwise
 
-    * ``R(t) = max(R(t-1) - 1024, 0)`` when F(t) is set,
+    * ``R(t) = max(R(t-1) - 4096, 0)`` when F(t) is set,
     * ``R(t) = 16384`` when F(t) is clear and ``ramp_step`` is 0,
     * ``R(t) = min(R(t-1) + ramp_step, 16384)`` when F(t) is clear and ``ramp_step`` is not 0,
 
-    with R(-1) = 0. F(t) = L(t - 4) is the chain's fault latch four clocks earlier (see
+    with R(-1) = 0. F(t) = L(t - 3) is the chain's fault latch three clocks earlier (see
     below). A chain that is enabled with ``ramp_step`` set therefore rises from zero in
-    steps, and a fault takes the gain from 16384 to 0 in 16 clocks. The ``pa_ramp`` output
+    steps at its configured rate, while a fault takes the gain from 16384 to 0 in four
+    clocks (8 samples) through 12288, 8192 and 4096. The fall does not depend on
+    ``ramp_step``. The ``pa_ramp`` output
     is R(t), and ``pa_en`` is high in clock t when the chain is enabled for the pair at the
     DAC port and R(t) is above zero. Both are aligned with ``dac_data``, and ``pa_en`` is
     low in reset.
@@ -281,8 +283,8 @@ Fault latch
       starts clock t - 1, after the two flops of the synchronizer, which hold zero in reset.
       The synchronizer leaves reset with the rest of the chain, so it first samples the pin
       at the edge that ends clock 0, and the pin cause is zero in clocks 0 and 1.
-    * peak: a peak event of the pair at the DAC port in clock t + 1.
-    * average: an average event of the block that ends in clock t - 3.
+    * peak: a peak event of the pair at the DAC port in clock t.
+    * average: an average event of the block that ends in clock t - 1.
 
     The chain's ``PA_FAULT`` interrupt is raised in every clock t + 1 in which L is set by a
     cause while L(t) was clear or clear(t) was high, so a clear that relatches raises it
@@ -293,23 +295,31 @@ Registers
     which ``PA_CLEAR``, ``PA_STATUS`` and ``IRQ_RAW`` act on the latch are given in the
     interface document, section PA control.
 
-The table gives the resulting timing from 16384 to zero. The bound it must meet is 32 clocks
-(64 samples) from the pin changing, or from the over-power pair leaving the predistorter,
-which is 8 clocks before that pair is at the DAC port.
+The table gives the resulting timing from 16384 to zero. The bound is 64 samples from the
+pin changing, or from the over-power pair leaving the predistorter, which is 8 clocks before
+that pair is at the DAC port. In normal mode that is 32 clocks, and the 400 MHz mode needs the
+same 64 samples in 16 clocks, so the fault path is built to finish within 16 clocks in both
+modes. The last column counts clocks from the pin changing (in clock s - 1) or from the pair
+leaving the predistorter (in clock t0 - 8) to the first clock with zero output.
 
-==========================================  ======================  ====================
-cause                                       first reduced R(t)      first zero output
-==========================================  ======================  ====================
-peak event, pair at the DAC port in t0      t0 + 4                  t0 + 19
-average event, block ending in t0           t0 + 8                  t0 + 23
-pin sampled high at the edge starting s     s + 6                   s + 21
-==========================================  ======================  ====================
+==========================================  ==================  ==================  ======
+cause                                       first reduced R(t)  first zero output   clocks
+==========================================  ==================  ==================  ======
+peak event, pair at the DAC port in t0      t0 + 4              t0 + 7              15
+average event, block ending in t0           t0 + 5              t0 + 8              16
+pin sampled high at the edge starting s     s + 5               s + 8               9
+==========================================  ==================  ==================  ======
+
+The pin figure assumes that the first flop of the synchronizer resolves at the edge that
+samples the change. A change close enough to an edge to leave that flop undecided can be
+taken one edge later, which adds one clock.
 
 For example, with ``ramp_step`` = 256 an enabled chain reaches unity on its 64th pair at the
-DAC port. If the pair at the DAC port in clock 1000 then has a peak event, R(1004) = 15360,
-R(1019) = 0 and ``pa_en`` is low from clock 1019. R stays at zero until a clear arrives in a
-clock with no cause present, and then rises again by 256 per clock, starting four clocks after
-the latch clears.
+DAC port. If the pair at the DAC port in clock 1000 then has a peak event, L(1001) is set,
+R(1004) = 12288, R(1005) = 8192, R(1006) = 4096 and R(1007) = 0, so ``pa_en`` is low from
+clock 1007. The pair itself and the next three are still sent at unity gain. R stays at zero
+until a clear arrives in a clock with no cause present, and then rises again by 256 per
+clock, starting three clocks after the latch clears.
 
 DUC implementation notes
 ------------------------
