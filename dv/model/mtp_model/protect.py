@@ -8,9 +8,9 @@ from . import fixed
 from .transmit import LATENCY
 
 UNITY = 16384
-FALL_STEP = 1024
-LATCH_TO_RAMP = 4
-AVERAGE_DELAY = 3
+FALL_STEP = 4096
+LATCH_TO_RAMP = 3
+AVERAGE_DELAY = 1
 CAUSES = ("pin", "peak", "average")
 PIN, PEAK, AVERAGE = range(3)
 
@@ -60,8 +60,7 @@ def run_protect(y1, enabled, settings, pin_edge=None, clear=None):
     enabled: chain enable of the pair at the DAC port. settings: a dict of per-clock arrays
     ramp_step, protect_enable, avg_window_log2, avg_threshold and peak_threshold, each of the
     pair at the DAC port. pin_edge[s]: pin level at the rising edge that starts clock s.
-    clear[t]: clear pulse at the output stage. The peak cause of clock t looks at clock t + 1,
-    so the last clock is only exact if the caller passes one clock more than it checks.
+    clear[t]: clear pulse at the output stage.
     """
     y1 = np.asarray(y1, dtype=np.int64)
     clocks = len(y1)
@@ -93,7 +92,7 @@ def run_protect(y1, enabled, settings, pin_edge=None, clear=None):
     # The synchronizer flops are still in reset at the edge that starts clock 0.
     synchronized[0] = False
     cause[1:, PIN] = synchronized[:-1]
-    cause[:-1, PEAK] = peak_event[1:]
+    cause[:, PEAK] = peak_event
     cause[AVERAGE_DELAY:, AVERAGE] = average_event[:-AVERAGE_DELAY]
 
     # Latch and interrupt
