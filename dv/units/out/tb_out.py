@@ -16,13 +16,14 @@ from out_model import LAT_OUT, UNITY, pack_rails, reference  # noqa: E402
 CLOCK_PS = 2712
 HALF_PS = CLOCK_PS // 2
 # Clocks from the pin changing, or from an over-power pair leaving the predistorter, to a zero output
-FAULT_BOUND = 32
+FAULT_BOUND = 16
 
 # mtp_chain_cfg_t, most significant field first
 CHAIN_FIELDS = [
     ("enable", 1),
+    ("wide", 1),
     ("carriers", 102),
-    ("cfr", 77),
+    ("cfr", 91),
     ("dpd", 26),
     ("out_gain", 16),
     ("out_ramp_step", 16),
@@ -161,6 +162,7 @@ async def start(dut):
     dut.chain_cfg.value = 0
     dut.pa_fault.value = 0
     dut.pa_clear.value = 0
+    dut.link_in.value = 0
     # Reset is applied before the first clock edge, so that no assertion samples the random initial state
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
@@ -437,22 +439,25 @@ async def peak_detector(dut):
 
     # Below or at the threshold: ramped to unity, no fault
     assert observed[loud_at + LAT_OUT - 1][4] == UNITY and observed[loud_at + LAT_OUT - 1][5] == 0
-    # The first loud pair is at the port in t0; the latch shows in t0 and R falls from t0 + 4
+    # The first loud pair is at the port in t0 and is the cause of that clock. The latch shows
+    # from t0 + 1, and R falls from t0 + 4 in four steps.
     t0 = loud_at + LAT_OUT
-    assert observed[t0][5] == STATUS_FAULT | STATUS_PEAK
-    assert observed[t0][6] == 1 and observed[t0 + 1][6] == 0
-    assert [observed[t0 + 4 + k][4] for k in range(16)] == [UNITY - 1024 * (k + 1) for k in range(16)]
-    assert observed[t0 + 3][4] == UNITY
-    assert observed[t0 + 18][3] == 1 and observed[t0 + 19][3] == 0
+    assert observed[t0][5] == 0
+    assert observed[t0 + 1][5] == STATUS_FAULT | STATUS_PEAK
+    assert observed[t0 + 1][6] == 1 and observed[t0 + 2][6] == 0
+    assert [observed[t0 + 3 + k][4] for k in range(5)] == [UNITY, 12288, 8192, 4096, 0]
+    assert observed[t0 + 6][3] == 1 and observed[t0 + 7][3] == 0
+    assert observed[t0 + 6][0] != 0 and observed[t0 + 7][0] == 0
     bound = loud_at + FAULT_BOUND
     assert all(observed[m][0] == 0 for m in range(bound, 200)), "output not zero within the bound"
     # A clear while the samples still trip relatches at once and raises the interrupt again
-    assert all(observed[m][5] == STATUS_FAULT | STATUS_PEAK for m in range(t0, 300 + LAT_OUT))
+    assert all(observed[m][5] == STATUS_FAULT | STATUS_PEAK for m in range(t0 + 1, 300 + LAT_OUT + 1))
     assert observed[201][6] == 1
-    assert all(observed[m][4] == 0 for m in range(t0 + 19, 400))
-    # After the last loud pair the fault stays latched until the clear in 400, then R rises by 2048
-    assert [observed[401 + 4 + k][4] for k in range(9)] == [2048 * (k + 1) for k in range(8)] + [UNITY]
+    assert all(observed[m][4] == 0 for m in range(t0 + 7, 404))
+    # After the last loud pair the fault stays latched until the clear in 400, then R rises by
+    # 2048 from three clocks after the latch clears
     assert observed[401][5] == 0
+    assert [observed[404 + k][4] for k in range(9)] == [2048 * (k + 1) for k in range(8)] + [UNITY]
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -492,19 +497,22 @@ async def average_detector(dut):
     # Observed index m is clock m - rst_cycles. The first block ending after the new threshold
     # applies from clock 200 + LAT_OUT - rst_cycles = 205 is clock 207 (7 mod 8).
     assert all(observed[m][5] == 0 for m in range(200 + LAT_OUT))
+    # The block end is the cause of the next clock, so the latch shows two clocks after it, and
+    # the output is zero eight clocks after it, 16 clocks after its last pair left the input.
     end = 207 + rst_cycles
-    assert observed[end + 3][5] == 0 and observed[end + 4][5] == STATUS_FAULT | STATUS_AVG
-    assert observed[end + 4][6] == 1
-    assert observed[end + 7][4] == UNITY and observed[end + 8][4] == UNITY - 1024
-    assert observed[end + 23][0] == 0 and observed[end + 22][0] != 0
+    assert observed[end + 1][5] == 0 and observed[end + 2][5] == STATUS_FAULT | STATUS_AVG
+    assert observed[end + 2][6] == 1
+    assert observed[end + 4][4] == UNITY and observed[end + 5][4] == 12288
+    assert observed[end + 8][0] == 0 and observed[end + 7][0] != 0
+    assert end + 8 == end - LAT_OUT + FAULT_BOUND
     # Cleared in 480, then each window-0 block trips from the commit in 600 onward
-    assert all(observed[m][5] == 0 for m in range(482, 600 + LAT_OUT + 4))
-    assert observed[600 + LAT_OUT + 4][5] == STATUS_FAULT | STATUS_AVG
+    assert all(observed[m][5] == 0 for m in range(482, 600 + LAT_OUT + 2))
+    assert observed[600 + LAT_OUT + 2][5] == STATUS_FAULT | STATUS_AVG
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def pin_fault_random_phase(dut):
-    """The pin rises at a random phase, the output is zero within 32 clocks, and a clear relatches while it is high."""
+    """The pin rises at a random phase, the output is zero within 16 clocks, and a clear relatches while it is high."""
     rng = random.Random(41)
     await start(dut)
     trials = 12
