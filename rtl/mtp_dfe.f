@@ -39,6 +39,7 @@ cfr/mtp_cfr.sv
 dpd/mtp_dpd_hb.sv
 dpd/mtp_dpd_branch.sv
 dpd/mtp_dpd.sv
+out/mtp_out_pkg.sv
 out/mtp_out_power.sv
 out/mtp_out.sv
 obs/mtp_obs_dc.sv

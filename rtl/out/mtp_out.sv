@@ -1,18 +1,23 @@
 // Output stage of one chain. Each rail is scaled by the output gain in Q2.14,
-// rounded and saturated to 16 bits, then multiplied by the ramp gain on its way to
-// the DAC port. A PA fault at the pin or an over-power event from the detectors
-// latches the chain's fault and ramps the gain to zero, after which pa_en falls
-// and the output stays at zero until software clears the fault.
+// rounded and saturated to 16 bits, then multiplied by the ramp gain in the last two
+// stages before the DAC port. A PA fault at the pin or an over-power event latches
+// the chain's fault and takes the ramp gain to zero in four clocks, after which pa_en
+// falls and the output stays at zero until software clears the fault. In a wide pair
+// the lead owns the ramp and the latch, and the partner applies the lead's ramp and
+// sends its sample powers to the lead's detectors over the link.
 module mtp_out
   import mtp_pkg::*;
-(
+#(
+    // Set in chain 2k + 1, the partner of a pair
+    parameter bit Partner = 1'b0
+) (
     input  logic                  clk,
     // The assertions sample rst_n in disable iff, which Verilator reports as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
     input  logic                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  mtp_tx_pair_t          din,
-    // Only the chain enable and the output slice are used
+    // Only the chain enable, the wide bit and the output slice are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  mtp_chain_cfg_t        chain_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,29 +32,36 @@ module mtp_out
     output logic [GainW-1:0] pa_ramp,
     // Bit 0 fault latched, then the pin, peak and average causes
     output logic [      3:0] pa_status,
-    output logic             pa_fault_set
+    output logic             pa_fault_set,
+
+    // Other half of the pair
+    output mtp_out_pkg::mtp_out_link_t link_out,
+    input  mtp_out_pkg::mtp_out_link_t link_in
 );
 
   localparam int unsigned Rails = 4;
   localparam int unsigned ProductW = 32;
   localparam int unsigned GainFracBits = 14;
   localparam int unsigned ScaleStages = 4;
-  localparam int unsigned RampStages = 2;
-  localparam int unsigned TailDepth = LatOut - ScaleStages - RampStages;
-  localparam int unsigned RampW = 15;
-  localparam int unsigned MarkerTaps = 9;
+  localparam int unsigned RampStages = 4;
+  localparam int unsigned RampW = mtp_out_pkg::LinkRampW;
+  localparam int unsigned LimitW = mtp_out_pkg::LimitW;
+  localparam int unsigned LinkPowerW = mtp_out_pkg::LinkPowerW;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned MarkerTaps = 7;
 
   // Stage of each configuration copy, counted from the input register as stage 1
-  localparam int unsigned StepStage = 3;
+  localparam int unsigned StepStage = 4;
   localparam int unsigned WindowStage = 4;
-  localparam int unsigned PeakStage = 6;
-  localparam int unsigned AvgStage = 10;
+  localparam int unsigned PeakStage = 7;
+  localparam int unsigned LimitStage = 8;
 
-  // Stages at which the detector flags appear, and the bound to a zero output
-  localparam int unsigned PeakEventStage = 7;
-  localparam int unsigned AvgEventStage = 11;
-  localparam int unsigned SyncDepth = 2;
-  localparam int unsigned FaultBound = 32;
+  // Clocks from the pin changing, or from an over-power pair at din, to a zero output,
+  // and the clocks at which each cause appears
+  localparam int unsigned FaultBound = 16;
+  localparam int unsigned PinCauseDelay = 2;
+  localparam int unsigned PeakCauseStage = 8;
+  localparam int unsigned AvgCauseStage = 9;
 
   typedef logic signed [SampleW-1:0] rail_t;
   typedef logic signed [SampleW:0] factor_t;
@@ -60,10 +72,11 @@ module mtp_out
   localparam rail_t RailMax = rail_t'(2 ** (SampleW - 1) - 1);
   localparam rail_t RailMin = rail_t'(-(2 ** (SampleW - 1)));
   localparam ramp_t RampUnity = ramp_t'(1 << GainFracBits);
-  localparam ramp_t RampFall = ramp_t'(1024);
+  localparam ramp_t RampFall = ramp_t'(4096);
 
   typedef struct packed {
     logic       valid;
+    logic       wide;
     logic [1:0] sat;
     mtp_pair_t  pair;
   } scaled_t;
@@ -71,6 +84,7 @@ module mtp_out
   typedef struct packed {
     logic       valid;
     logic       pa_en;
+    logic       wide;
     ramp_t      ramp;
     logic [1:0] sat;
     mtp_pair_t  pair;
@@ -82,8 +96,8 @@ module mtp_out
     logic pin;
   } cause_t;
 
-  if (LatOut < ScaleStages + RampStages) begin : g_depth_check
-    $error("mtp_out: LatOut is shorter than the scaling pipeline");
+  if (LatOut != ScaleStages + RampStages) begin : g_depth_check
+    $error("mtp_out: LatOut does not match the scaling and ramp stages");
   end
 
   // Marker position
@@ -98,43 +112,49 @@ module mtp_out
   end
 
   // Held configuration
-  // Each copy is loaded as the marker pair enters the stage that uses it, and the
-  // later copies load from the earlier ones, so the next marker at din cannot
-  // reach a copy before the current pair has passed it.
-  mtp_out_cfg_t             out_cfg_q;
-  logic                     enable_q;
-  logic         [GainW-1:0] step_q;
-  logic         [      3:0] window_q;
-  logic                     protect_q;
-  logic         [     31:0] peak_threshold_q;
-  logic         [     31:0] avg_threshold_next_q;
-  logic         [     31:0] avg_threshold_q;
+  // Each copy is loaded as the marker pair enters the stage that uses it. The copies
+  // load from out_cfg_q, which the next marker at din can only replace after the
+  // current pair has passed stage 8.
+  mtp_out_cfg_t              out_cfg_q;
+  logic                      enable_q;
+  logic                      wide_q;
+  logic         [ GainW-1:0] step_q;
+  logic         [       3:0] window_q;
+  logic                      protect_q;
+  logic         [      31:0] peak_threshold_q;
+  logic         [ShiftW-1:0] limit_shift;
+  logic         [LimitW-1:0] limit_q;
+
+  // The block mean is S >> (W + 1), or S >> (W + 2) for a lead in wide mode, and it is
+  // above T exactly when S is above T shifted up by the same amount with ones below.
+  assign limit_shift = ShiftW'(out_cfg_q.avg_window_log2) + ShiftW'(1) + ShiftW'(wide_q && !Partner);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_cfg_q            <= '0;
-      enable_q             <= 1'b0;
-      step_q               <= '0;
-      window_q             <= '0;
-      protect_q            <= 1'b0;
-      peak_threshold_q     <= '0;
-      avg_threshold_next_q <= '0;
-      avg_threshold_q      <= '0;
+      out_cfg_q        <= '0;
+      enable_q         <= 1'b0;
+      wide_q           <= 1'b0;
+      step_q           <= '0;
+      window_q         <= '0;
+      protect_q        <= 1'b0;
+      peak_threshold_q <= '0;
+      limit_q          <= '0;
     end else begin
       if (din.marker) begin
         out_cfg_q <= chain_cfg.out;
         enable_q  <= chain_cfg.enable;
+        wide_q    <= chain_cfg.wide;
       end
       if (marker_q[StepStage-1]) step_q <= out_cfg_q.ramp_step;
       if (marker_q[WindowStage-1]) begin
         window_q  <= out_cfg_q.avg_window_log2;
         protect_q <= out_cfg_q.protect_enable;
       end
-      if (marker_q[PeakStage-1]) begin
-        peak_threshold_q     <= out_cfg_q.peak_threshold;
-        avg_threshold_next_q <= out_cfg_q.avg_threshold;
+      if (marker_q[PeakStage-1]) peak_threshold_q <= out_cfg_q.peak_threshold;
+      if (marker_q[LimitStage-1]) begin
+        limit_q <= (LimitW'(out_cfg_q.avg_threshold) << limit_shift) |
+            ~({LimitW{1'b1}} << limit_shift);
       end
-      if (marker_q[AvgStage-1]) avg_threshold_q <= avg_threshold_next_q;
     end
   end
 
@@ -152,6 +172,7 @@ module mtp_out
   // constant included, always fits in 32 signed bits.
   product_t product_q       [Rails];
   logic     product_valid_q;
+  logic     product_wide_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned r = 0; r < Rails; r++) begin
@@ -162,6 +183,7 @@ module mtp_out
   // Rounding
   product_t rounded_q       [Rails];
   logic     rounded_valid_q;
+  logic     rounded_wide_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned r = 0; r < Rails; r++) begin
@@ -194,12 +216,17 @@ module mtp_out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       product_valid_q <= 1'b0;
+      product_wide_q  <= 1'b0;
       rounded_valid_q <= 1'b0;
+      rounded_wide_q  <= 1'b0;
       scaled_q        <= '0;
     end else begin
       product_valid_q <= enable_q;
+      product_wide_q  <= wide_q;
       rounded_valid_q <= product_valid_q;
+      rounded_wide_q  <= product_wide_q;
       scaled_q.valid  <= rounded_valid_q;
+      scaled_q.wide   <= rounded_wide_q;
       scaled_q.sat    <= '0;
       scaled_q.pair   <= '0;
       if (rounded_valid_q) begin
@@ -210,8 +237,9 @@ module mtp_out
   end
 
   // Power detectors
-  logic peak_event;
-  logic avg_event;
+  logic                         peak_event;
+  logic                         avg_event;
+  logic [1:0][LinkPowerW-1:0] own_power;
 
   mtp_out_power #(
       .PortOffset(LatOut - ScaleStages)
@@ -219,24 +247,29 @@ module mtp_out
       .clk           (clk),
       .rst_n         (rst_n),
       .pair          (scaled_q.pair),
+      .wide          (scaled_q.wide && !Partner),
       .window        (window_q),
       .protect       (protect_q),
       .peak_threshold(peak_threshold_q),
-      .avg_threshold (avg_threshold_q),
+      .avg_limit     (limit_q),
+      .power         (own_power),
+      .remote_power  (link_in.power),
       .peak_event    (peak_event),
       .avg_event     (avg_event)
   );
 
   // Fault latch
   // Each cause is sticky until a clear, and a clear in a clock with the cause
-  // still present leaves it set.
-  logic   pin_sync;
-  cause_t cause;
-  cause_t cause_q;
-  cause_t cause_next;
-  logic   fault_next;
-  logic   fault_q;
-  logic   fault_set_q;
+  // still present leaves it set. A partner in wide mode takes no cause.
+  logic      pin_sync;
+  logic      partner_wide;
+  cause_t    cause;
+  cause_t    cause_q;
+  cause_t    cause_next;
+  logic      fault_next;
+  logic      fault_q;
+  logic      fault_set_q;
+  dac_word_t ramped_q;
 
   mtp_sync2 #(
       .Width(1)
@@ -247,7 +280,8 @@ module mtp_out
       .q    (pin_sync)
   );
 
-  assign cause      = '{avg: avg_event, peak: peak_event, pin: pin_sync};
+  assign partner_wide = Partner && ramped_q.wide;
+  assign cause = partner_wide ? cause_t'('0) : cause_t'{avg: avg_event, peak: peak_event, pin: pin_sync};
   assign cause_next = cause | (pa_clear ? '0 : cause_q);
   assign fault_next = |cause_next;
 
@@ -266,7 +300,8 @@ module mtp_out
   assign pa_status    = {cause_q.avg, cause_q.peak, cause_q.pin, fault_q};
   assign pa_fault_set = fault_set_q;
 
-  // Ramp gain of the pair entering the y1 register
+  // Ramp state of the pair entering stage 5
+  // A fault drops the gain by a quarter of unity per clock, whatever ramp_step is.
   logic  [RampW:0] ramp_sum;
   ramp_t           ramp_next;
   ramp_t           ramp_q;
@@ -274,7 +309,7 @@ module mtp_out
   assign ramp_sum = {1'b0, ramp_q} + step_q;
 
   always_comb begin
-    if (!rounded_valid_q) begin
+    if (!scaled_q.valid) begin
       ramp_next = '0;
     end else if (fault_next) begin
       ramp_next = (ramp_q > RampFall) ? ramp_q - RampFall : '0;
@@ -293,35 +328,77 @@ module mtp_out
     end
   end
 
+  assign link_out = '{ramp: ramp_q, power: own_power};
+
+  // Stage 5
+  scaled_t held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= scaled_q;
+    end
+  end
+
+  // Applied gain
+  // A partner in wide mode loads the lead's ramp state in the clock in which the
+  // lead loads its own, so all four samples of a clock get the same gain.
+  scaled_t applied_q;
+  ramp_t   gain_q;
+  logic    pins_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_q <= '0;
+      gain_q    <= '0;
+      pins_q    <= 1'b0;
+    end else begin
+      applied_q <= held_q;
+      if (Partner && held_q.wide) begin
+        gain_q <= link_in.ramp;
+        pins_q <= 1'b0;
+      end else begin
+        gain_q <= ramp_q;
+        pins_q <= 1'b1;
+      end
+    end
+  end
+
   // Ramp product
-  product_t       ramp_product_q [Rails];
-  logic           ramp_valid_q;
-  logic     [1:0] ramp_sat_q;
-  ramp_t          ramp_applied_q;
+  product_t          ramp_product_q [Rails];
+  logic              ramp_valid_q;
+  logic              ramp_wide_q;
+  logic              ramp_pa_en_q;
+  logic     [   1:0] ramp_sat_q;
+  ramp_t             ramp_applied_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned r = 0; r < Rails; r++) begin
       ramp_product_q[r] <=
-          product_t'($signed(scaled_q.pair[r*SampleW+:SampleW]) * $signed({1'b0, ramp_q}));
+          product_t'($signed(applied_q.pair[r*SampleW+:SampleW]) * $signed({1'b0, gain_q}));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ramp_valid_q   <= 1'b0;
+      ramp_wide_q    <= 1'b0;
+      ramp_pa_en_q   <= 1'b0;
       ramp_sat_q     <= '0;
       ramp_applied_q <= '0;
     end else begin
-      ramp_valid_q   <= scaled_q.valid;
-      ramp_sat_q     <= scaled_q.sat;
-      ramp_applied_q <= ramp_q;
+      ramp_valid_q   <= applied_q.valid;
+      ramp_wide_q    <= applied_q.wide;
+      ramp_pa_en_q   <= pins_q && applied_q.valid && (gain_q != '0);
+      ramp_sat_q     <= applied_q.sat;
+      ramp_applied_q <= pins_q ? gain_q : '0;
     end
   end
 
   // Ramp rounding
   // |y1 * R| is at most 2^29, so the rounded result always fits 16 bits.
-  product_t  ramp_rounded[Rails];
-  dac_word_t ramped_q;
+  product_t ramp_rounded[Rails];
 
   always_comb begin
     for (int unsigned r = 0; r < Rails; r++) begin
@@ -334,7 +411,8 @@ module mtp_out
       ramped_q <= '0;
     end else begin
       ramped_q.valid <= ramp_valid_q;
-      ramped_q.pa_en <= ramp_valid_q && (ramp_applied_q != '0);
+      ramped_q.pa_en <= ramp_pa_en_q;
+      ramped_q.wide  <= ramp_wide_q;
       ramped_q.ramp  <= ramp_applied_q;
       ramped_q.sat   <= ramp_sat_q;
       ramped_q.pair  <= '0;
@@ -346,25 +424,11 @@ module mtp_out
     end
   end
 
-  // Alignment to the output latency
-  dac_word_t dac_word;
-
-  mtp_delay #(
-      .data_t(dac_word_t),
-      .Depth (TailDepth),
-      .Reset (1'b1)
-  ) u_tail (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (ramped_q),
-      .q    (dac_word)
-  );
-
-  assign dac_data      = dac_word.pair;
-  assign dac_valid     = dac_word.valid;
-  assign out_sat_event = dac_word.sat;
-  assign pa_en         = dac_word.pa_en;
-  assign pa_ramp       = GainW'(dac_word.ramp);
+  assign dac_data      = ramped_q.pair;
+  assign dac_valid     = ramped_q.valid;
+  assign out_sat_event = ramped_q.sat;
+  assign pa_en         = ramped_q.pa_en;
+  assign pa_ramp       = GainW'(ramped_q.ramp);
 
 `ifndef SYNTHESIS
   a_marker_enables :
@@ -391,15 +455,28 @@ module mtp_out
   // The output is zero within the bound after a fault, unless software clears it first
   a_pin_fault_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pin_sync ##1 !pa_clear [* (FaultBound - SyncDepth)] |-> dac_data == '0);
+      cause.pin ##1 !pa_clear [* (FaultBound - PinCauseDelay)] |-> dac_data == '0);
 
   a_peak_fault_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      peak_event ##1 !pa_clear [* (FaultBound - PeakEventStage)] |-> dac_data == '0);
+      cause.peak ##1 !pa_clear [* (FaultBound - PeakCauseStage)] |-> dac_data == '0);
 
   a_avg_fault_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      avg_event ##1 !pa_clear [* (FaultBound - AvgEventStage)] |-> dac_data == '0);
+      cause.avg ##1 !pa_clear [* (FaultBound - AvgCauseStage)] |-> dac_data == '0);
+
+  if (Partner) begin : g_partner_checks
+    // A wide partner's output follows the lead's ramp state three clocks later
+    a_partner_follows_lead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_q.wide && (link_in.ramp == '0) |-> ##3 dac_data == '0);
+
+    a_partner_pins_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) ramped_q.wide |-> !pa_en && (pa_ramp == '0));
+
+    a_partner_no_cause :
+    assert property (@(posedge clk) disable iff (!rst_n) ramped_q.wide |-> cause == '0);
+  end
 
   a_latched_stays_zero :
   assert property (@(posedge clk) disable iff (!rst_n)

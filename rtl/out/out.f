@@ -1,2 +1,3 @@
+out/mtp_out_pkg.sv
 out/mtp_out_power.sv
 out/mtp_out.sv
