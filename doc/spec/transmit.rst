@@ -260,13 +260,16 @@ Peak detector
 
 Average detector
     Clock t ends a block when ``t mod 2^W = 2^W - 1``, where W is the ``avg_window_log2``
-    of the pair at the DAC port in clock t. The block sum S is the sum of p over both
+    of the pair at the DAC port in clock t. W takes every value of its 4-bit field, 0 to
+    15, so a block is 1 to 32,768 clocks long. The block sum S is the sum of p over both
     samples of every pair at the DAC port from the clock after the previous block end (or
     from clock 0) up to and including clock t. The block has an average event when
     ``protect_enable`` is set and ``(S >> (W + 1)) > avg_threshold``. While W is constant
     every block covers exactly 2^W pairs and S >> (W + 1) is the mean sample power rounded
     down. After a commit that changes W, the first block under the new W runs from the
-    previous block end, whatever its length. S is below 2^48.
+    previous block end, whatever its length. A clock with ``t mod 2^15 = 2^15 - 1`` ends a
+    block for every W, so no block is longer than 32,768 clocks and S is at most 2^47. The
+    sum is kept exactly, with no wrap or saturation.
 
 Fault latch
     Each chain has a fault latch L with one sticky bit per cause (pin, peak, average). L(0)
