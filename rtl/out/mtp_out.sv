@@ -127,7 +127,8 @@ module mtp_out
 
   // The block mean is S >> (W + 1), or S >> (W + 2) for a lead in wide mode, and it is
   // above T exactly when S is above T shifted up by the same amount with ones below.
-  assign limit_shift = ShiftW'(out_cfg_q.avg_window_log2) + ShiftW'(1) + ShiftW'(wide_q && !Partner);
+  assign limit_shift = ShiftW'(out_cfg_q.avg_window_log2) + ShiftW'(1) +
+      ShiftW'(wide_q && !Partner);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,8 +238,8 @@ module mtp_out
   end
 
   // Power detectors
-  logic                         peak_event;
-  logic                         avg_event;
+  logic                       peak_event;
+  logic                       avg_event;
   logic [1:0][LinkPowerW-1:0] own_power;
 
   mtp_out_power #(
@@ -281,7 +282,11 @@ module mtp_out
   );
 
   assign partner_wide = Partner && ramped_q.wide;
-  assign cause = partner_wide ? cause_t'('0) : cause_t'{avg: avg_event, peak: peak_event, pin: pin_sync};
+  assign cause = partner_wide ? cause_t'('0) : cause_t'{
+          avg: avg_event,
+          peak: peak_event,
+          pin: pin_sync
+      };
   assign cause_next = cause | (pa_clear ? '0 : cause_q);
   assign fault_next = |cause_next;
 
@@ -303,17 +308,20 @@ module mtp_out
   // Ramp state of the pair entering stage 5
   // A fault drops the gain by a quarter of unity per clock, whatever ramp_step is.
   logic  [RampW:0] ramp_sum;
+  logic            ramp_full;
   ramp_t           ramp_next;
   ramp_t           ramp_q;
 
   assign ramp_sum = {1'b0, ramp_q} + step_q;
+  assign ramp_full = (step_q == '0) || (step_q[GainW-1:RampW] != '0) ||
+      (ramp_sum >= (RampW + 1)'(RampUnity));
 
   always_comb begin
     if (!scaled_q.valid) begin
       ramp_next = '0;
     end else if (fault_next) begin
       ramp_next = (ramp_q > RampFall) ? ramp_q - RampFall : '0;
-    end else if ((step_q == '0) || (ramp_sum >= (RampW + 1)'(RampUnity)) || (step_q[GainW-1:RampW] != '0)) begin
+    end else if (ramp_full) begin
       ramp_next = RampUnity;
     end else begin
       ramp_next = ramp_t'(ramp_sum);
@@ -366,12 +374,12 @@ module mtp_out
   end
 
   // Ramp product
-  product_t          ramp_product_q [Rails];
-  logic              ramp_valid_q;
-  logic              ramp_wide_q;
-  logic              ramp_pa_en_q;
-  logic     [   1:0] ramp_sat_q;
-  ramp_t             ramp_applied_q;
+  product_t       ramp_product_q [Rails];
+  logic           ramp_valid_q;
+  logic           ramp_wide_q;
+  logic           ramp_pa_en_q;
+  logic     [1:0] ramp_sat_q;
+  ramp_t          ramp_applied_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned r = 0; r < Rails; r++) begin
@@ -472,7 +480,8 @@ module mtp_out
         held_q.wide && (link_in.ramp == '0) |-> ##3 dac_data == '0);
 
     a_partner_pins_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) ramped_q.wide |-> !pa_en && (pa_ramp == '0));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ramped_q.wide |-> !pa_en && (pa_ramp == '0));
 
     a_partner_no_cause :
     assert property (@(posedge clk) disable iff (!rst_n) ramped_q.wide |-> cause == '0);

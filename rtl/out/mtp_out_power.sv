@@ -23,7 +23,7 @@ module mtp_out_power
 
     // Peak threshold of the pair three clocks after the input, and the block limit of the
     // pair four clocks after it (see mtp_out)
-    input logic [                    31:0] peak_threshold,
+    input logic [                   31:0] peak_threshold,
     input logic [mtp_out_pkg::LimitW-1:0] avg_limit,
 
     // Sample powers of this half toward the other half, and the other half's
@@ -44,6 +44,7 @@ module mtp_out_power
 
   typedef logic [SquareW-1:0] square_t;
   typedef logic [PowerW-1:0] power_t;
+  typedef logic [PowerW:0] pair_power_t;
   typedef logic [ClockW-1:0] clock_t;
 
   typedef struct packed {
@@ -115,19 +116,23 @@ module mtp_out_power
 
   // Four sample powers of the clock
   // The other half's powers cross the link in this stage, so ours wait one clock to
-  // meet them. The partner's powers are zero unless the pair is wide.
-  power_t four_q[4];
-  block_t block_four_q;
+  // meet them. We add our own two meanwhile, which keeps the block sum stage down to
+  // four operands. The partner's powers are zero unless the pair is wide.
+  power_t      four_q       [4];
+  pair_power_t own_sum_q;
+  block_t      block_four_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned s = 0; s < 4; s++) four_q[s] <= '0;
+      own_sum_q    <= '0;
       block_four_q <= BlockReset;
     end else begin
       four_q[0]    <= sample_power_q[0];
       four_q[1]    <= sample_power_q[1];
       four_q[2]    <= wide_power_q ? remote_power[0] : '0;
       four_q[3]    <= wide_power_q ? remote_power[1] : '0;
+      own_sum_q    <= pair_power_t'(sample_power_q[0]) + pair_power_t'(sample_power_q[1]);
       block_four_q <= block_power_q;
     end
   end
@@ -148,20 +153,20 @@ module mtp_out_power
   assign peak_event = peak_q;
 
   // Block sum
-  // The four powers and the low half go through a carry-save tree into one 32-bit
-  // adder. Its carries reach the high half one clock later, so the sum of a pair is
-  // {high_q + carry_q, low_q}. After a block's last pair the next pair starts from zero.
+  // The low half, our pair sum and the two remote powers meet in a 4:2 compressor ahead
+  // of one 34-bit adder. Its carries reach the high half one clock later, so the sum so
+  // far is {high_q + carry_q, low_q}. After a block's last pair the next pair starts from
+  // zero.
   logic   [LowW+CarryW-1:0] low_sum;
-  logic   [     LowW-1:0] low_q;
-  logic   [   CarryW-1:0] carry_q;
-  logic   [    HighW-1:0] high_q;
-  logic   [    HighW-1:0] high_total;
-  block_t                 block_sum_q;
+  logic   [       LowW-1:0] low_q;
+  logic   [     CarryW-1:0] carry_q;
+  logic   [      HighW-1:0] high_q;
+  logic   [      HighW-1:0] high_total;
+  block_t                   block_sum_q;
 
   assign high_total = high_q + HighW'(carry_q);
   assign low_sum = (block_sum_q.last ? '0 : (LowW + CarryW)'(low_q)) +
-      (LowW + CarryW)'(four_q[0]) + (LowW + CarryW)'(four_q[1]) +
-      (LowW + CarryW)'(four_q[2]) + (LowW + CarryW)'(four_q[3]);
+      (LowW + CarryW)'(own_sum_q) + (LowW + CarryW)'(four_q[2]) + (LowW + CarryW)'(four_q[3]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,11 +184,11 @@ module mtp_out_power
 
   // Average compare
   // S > limit, taken as a compare of the high halves and one of the low halves.
-  logic                     high_above;
-  logic                     high_equal;
-  logic                     low_above;
+  logic                           high_above;
+  logic                           high_equal;
+  logic                           low_above;
   logic [mtp_out_pkg::LimitW-1:0] limit;
-  logic                     avg_q;
+  logic                           avg_q;
 
   assign limit      = avg_limit;
   assign high_above = high_total > limit[LowW+:HighW];
@@ -194,8 +199,7 @@ module mtp_out_power
     if (!rst_n) begin
       avg_q <= 1'b0;
     end else begin
-      avg_q <= block_sum_q.last && block_sum_q.protect &&
-          (high_above || (high_equal && low_above));
+      avg_q <= block_sum_q.last && block_sum_q.protect && (high_above || (high_equal && low_above));
     end
   end
 
