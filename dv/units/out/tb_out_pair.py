@@ -304,6 +304,46 @@ async def wide_average_on_partner(dut):
     await over_power(dut, "average", "partner")
 
 
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def full_scale_blocks(dut):
+    """Full-scale samples for whole 32,768-clock blocks: a wide block sum of exactly 2^48, then normal ones of 2^47."""
+    await start(dut)
+    window = 15
+    block = 1 << window
+    rst_cycles = 3
+    # G = 16384 keeps (-32768, -32768), so every sample has p = 2^31 and the mean equals 2^31
+    # whenever a block is full. The peak detector never trips, since p is not above 2^32 - 1.
+    full = [-32768, -32768, -32768, -32768]
+    threshold = (1 << 31) - 1
+    wide = wide_cfg(out_protect_enable=1, out_avg_window_log2=window, out_avg_threshold=threshold,
+                    out_peak_threshold=0xFFFFFFFF)
+    normal = dict(wide, wide=0)
+    # Observed index m is clock m - 3, and the marker pair reaches the port LAT_OUT clocks later.
+    # The first block misses its first LAT_OUT pairs and stays below the threshold. The second
+    # is wide from end to end and the third normal from end to end. The partner's own detector
+    # runs through the wide block on its two samples, and its event is the cause of the first
+    # normal clock, where a partner's cause counts again, so both halves latch together.
+    switch = 2 * block + rst_cycles - LAT_OUT
+    cycles = 3 * block + rst_cycles + 8
+    stim = constant_pair(cycles, {half: full for half in HALVES}, {rst_cycles: wide, switch: normal},
+                         rst_cycles=rst_cycles)
+    for half in HALVES:
+        stim.clear[half][2 * block + 100] = 1
+    observed = await run(dut, stim)
+    compare(dut, stim, observed)
+
+    second_end = 2 * block - 1 + rst_cycles
+    third_end = 3 * block - 1 + rst_cycles
+    for half in HALVES:
+        states = observed[half]
+        assert all(states[m][STATUS] == 0 for m in range(second_end + 2)), f"{half}: the short first block tripped"
+        assert states[second_end + 2][STATUS] == STATUS_FAULT | STATUS_AVG, half
+        assert states[second_end + 2][FAULT_SET] == 1, half
+        assert all(states[m][STATUS] == 0 for m in range(2 * block + 102, third_end + 2)), half
+        assert states[third_end + 2][STATUS] == STATUS_FAULT | STATUS_AVG, half
+        assert states[third_end + 2][FAULT_SET] == 1, half
+
+
 # Modes
 
 
