@@ -27,8 +27,8 @@ module mtp_out_power
     input logic [mtp_out_pkg::LimitW-1:0] avg_limit,
 
     // Sample powers of this half toward the other half, and the other half's
-    output logic [1:0][31:0] power,
-    input  logic [1:0][31:0] remote_power,
+    output logic [1:0][mtp_out_pkg::LinkPowerW-1:0] power,
+    input  logic [1:0][mtp_out_pkg::LinkPowerW-1:0] remote_power,
 
     output logic peak_event,
     output logic avg_event
@@ -36,7 +36,7 @@ module mtp_out_power
 
   localparam int unsigned Rails = 4;
   localparam int unsigned SquareW = 2 * SampleW - 1;
-  localparam int unsigned PowerW = 32;
+  localparam int unsigned PowerW = mtp_out_pkg::LinkPowerW;
   localparam int unsigned LowW = 32;
   localparam int unsigned CarryW = 2;
   localparam int unsigned HighW = mtp_out_pkg::LimitW - LowW;
