@@ -10,6 +10,9 @@ COEFFICIENTS = ROOT / "doc/spec/coefficients.rst"
 CARRIERS = 2
 TAPS = 54
 INTERP = 3
+WIDE_TAPS = 108
+WIDE_INTERP = 6
+TAPS_PER_PHASE = 18
 
 
 def _literal_blocks(text):
@@ -38,13 +41,18 @@ def load_tables(path=COEFFICIENTS):
         taps = blocks[f"Class {bw_class} taps h[0..53]::"]
         assert len(taps) == TAPS
         duc.append(taps)
+    wide = []
+    for bw_class in range(4):
+        taps = blocks[f"Wide class {bw_class} taps H[0..107]::"]
+        assert len(taps) == WIDE_TAPS
+        wide.append(taps)
     nco = next(v for k, v in blocks.items() if k.startswith("Entries a = 0..255"))
     assert len(nco) == 4 * 256
     sine, cosine, slope_cos, slope_sin = (nco[256 * i : 256 * (i + 1)] for i in range(4))
-    return duc, sine, cosine, slope_cos, slope_sin
+    return duc, wide, sine, cosine, slope_cos, slope_sin
 
 
-DUC_TAPS, NCO_S, NCO_C, NCO_KC, NCO_KS = load_tables()
+DUC_TAPS, DUC_WIDE_TAPS, NCO_S, NCO_C, NCO_KC, NCO_KS = load_tables()
 
 
 def round_shift(value, shift):
@@ -83,6 +91,7 @@ class CarrierCfg:
 class ChainCfg:
     enable: int = 0
     carrier: list = field(default_factory=lambda: [CarrierCfg() for _ in range(CARRIERS)])
+    wide: int = 0
 
     def active(self, c):
         return bool(self.enable and self.carrier[c].enable)
@@ -108,8 +117,9 @@ class Result:
     stats: dict
 
 
-def run(strobes):
-    """Composite samples 0 .. 3K-1 for strobes 0 .. K-1 after reset."""
+def run(strobes, half=0):
+    """Composite samples 0 .. 3K-1 of one half (0 lead, 1 partner) for strobes 0 .. K-1 after
+    reset. In wide mode sample n of half l is wide composite sample 2n + l."""
     history = [[] for _ in range(CARRIERS)]
     phi = [0] * CARRIERS
     prev_cfg = ChainCfg()
@@ -118,9 +128,10 @@ def run(strobes):
 
     for k, strobe in enumerate(strobes):
         cfg = strobe.cfg
+        wide_partner = bool(cfg.wide) and half == 1
         ready = [cfg.active(c) for c in range(CARRIERS)]
-        under = [ready[c] and not strobe.tvalid[c] for c in range(CARRIERS)]
-        treadys.append(ready)
+        under = [ready[c] and not strobe.tvalid[c] and not wide_partner for c in range(CARRIERS)]
+        treadys.append([ready[c] and not wide_partner for c in range(CARRIERS)])
         underflows.append(under)
         for c in range(CARRIERS):
             if ready[c] and strobe.tvalid[c]:
@@ -128,13 +139,17 @@ def run(strobes):
                 history[c].insert(0, (signed16(word), signed16(word >> 16)))
             else:
                 history[c].insert(0, (0, 0))
-            del history[c][TAPS // INTERP :]
+            del history[c][TAPS_PER_PHASE:]
 
         restart = [False] * CARRIERS
         if strobe.commit:
             for c in range(CARRIERS):
                 new, old = cfg.carrier[c], prev_cfg.carrier[c]
-                restart[c] = new.nco_fcw != old.nco_fcw or (cfg.active(c) and not prev_cfg.active(c))
+                restart[c] = (
+                    new.nco_fcw != old.nco_fcw
+                    or (cfg.active(c) and not prev_cfg.active(c))
+                    or cfg.wide != prev_cfg.wide
+                )
         prev_cfg = cfg
 
         for p in range(INTERP):
@@ -142,18 +157,22 @@ def run(strobes):
             total = [0, 0]
             for c in range(CARRIERS):
                 car = cfg.carrier[c]
+                step = 2 * car.nco_fcw if cfg.wide else car.nco_fcw
                 if n > 0:
-                    phi[c] = (phi[c] + car.nco_fcw) & 0xFFFFFFFF
+                    phi[c] = (phi[c] + step) & 0xFFFFFFFF
                 if p == 0 and restart[c]:
-                    phi[c] = 0
+                    phi[c] = car.nco_fcw if wide_partner else 0
                     stats["restart"] += 1
-                taps = DUC_TAPS[car.bw_class]
+                if cfg.wide:
+                    taps, stride, offset = DUC_WIDE_TAPS[car.bw_class], WIDE_INTERP, 2 * p + half
+                else:
+                    taps, stride, offset = DUC_TAPS[car.bw_class], INTERP, p
                 u = []
                 for rail in range(2):
                     v = 0
-                    for j in range(TAPS // INTERP):
+                    for j in range(TAPS_PER_PHASE):
                         x = history[c][j][rail] if j < len(history[c]) else 0
-                        v += (taps[INTERP * j + p] * x) >> 2
+                        v += (taps[stride * j + offset] * x) >> 2
                     value = round_shift(v, 13)
                     stats["u_sat"] += value != sat16(value)
                     u.append(sat16(value))

@@ -21,10 +21,11 @@ LAT_DUC = 16
 FS_COMPOSITE = 368.64e6
 FS_CARRIER = 122.88e6
 
-# mtp_chain_cfg_t layout: enable, carrier[1], carrier[0], then the slices of other units
+# mtp_chain_cfg_t layout: enable, wide, carrier[1], carrier[0], then the slices of other units
 CARRIER_W = 51
-OTHER_W = 261
-CHAIN_CFG_W = 1 + 2 * CARRIER_W + OTHER_W
+OTHER_W = 275
+CHAIN_CFG_W = 2 + 2 * CARRIER_W + OTHER_W
+WIDE_BIT = CHAIN_CFG_W - 2
 ENABLE_BITS = (1 << (CHAIN_CFG_W - 1)) | sum(1 << (OTHER_W + c * CARRIER_W + 50) for c in range(2))
 
 
@@ -32,16 +33,18 @@ def pack_carrier(car):
     return (car.enable << 50) | (car.bw_class << 48) | (car.nco_fcw << 16) | car.gain
 
 
-def pack_chain(cfg, rng):
-    word = (cfg.enable << (CHAIN_CFG_W - 1)) | rng.getrandbits(OTHER_W)
+def pack_chain(cfg, rng, other=None):
+    other = rng.getrandbits(OTHER_W) if other is None else other
+    word = (cfg.enable << (CHAIN_CFG_W - 1)) | (cfg.wide << WIDE_BIT) | other
     for c in range(model.CARRIERS):
         word |= pack_carrier(cfg.carrier[c]) << (OTHER_W + c * CARRIER_W)
     return word
 
 
-def passband_edges():
-    """Passband edge of each class, from the constant tables document."""
-    text = model.COEFFICIENTS.read_text()
+def passband_edges(wide=False):
+    """Passband edge of each class, from the normal or the wide table of the constant tables document."""
+    normal, _, wide_part = model.COEFFICIENTS.read_text().partition("DUC interpolation filters of the 400 MHz mode")
+    text = wide_part.partition("Half-band filter")[0] if wide else normal
     return [float(v) * 1e6 for v in re.findall(r"^\s+- ([\d.]+) MHz$", text, re.M)][1::2]
 
 
