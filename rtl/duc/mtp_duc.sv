@@ -1,11 +1,15 @@
 // Carrier upconverter of one chain.
 // Each active carrier is sampled on the strobe, interpolated by three, mixed to its
 // offset and scaled, and the two carriers are summed into one composite sample per
-// clock. The commit marker travels with composite sample 3*k0, and the total depth
-// is LatDuc clocks in every mode.
+// clock. In the 400 MHz mode each half of the pair computes one lane of the wide
+// stream from the lead's carrier samples, and the partner keeps its tready low. The
+// commit marker travels with composite sample 3*k0, and the total depth is LatDuc
+// clocks in every mode.
 module mtp_duc
   import mtp_pkg::*;
-(
+#(
+    parameter bit Partner = 1'b0
+) (
     input  logic                                        clk,
     // The assertions sample rst_n, which Verilator reports as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
@@ -16,7 +20,7 @@ module mtp_duc
     input  logic                                        out_of_reset,
     input  logic                                        strobe,
     input  logic                                        marker,
-    // Only the chain enable and the carrier slices are used
+    // Only the chain enable, the wide bit and the carrier slices are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  mtp_chain_cfg_t                              chain_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -46,6 +50,10 @@ module mtp_duc
   mtp_carrier_cfg_t [CarriersPerChain-1:0] carrier_cfg;
   logic             [CarriersPerChain-1:0] active_q;
   logic             [CarriersPerChain-1:0] active_now;
+  logic                                    wide_q;
+  logic                                    wide_now;
+  logic                                    follower;
+  logic             [CarriersPerChain-1:0] take;
   mtp_iq_t          [CarriersPerChain-1:0] carrier_in;
   mtp_iq_t          [CarriersPerChain-1:0] carrier_out;
   logic             [          LatDuc-1:1] marker_q;
@@ -65,21 +73,29 @@ module mtp_duc
     end
   end
 
+  assign wide_now = marker ? chain_cfg.wide : wide_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= '0;
+      wide_q   <= 1'b0;
     end else if (marker) begin
       for (int unsigned c = 0; c < CarriersPerChain; c++) begin
         active_q[c] <= carrier_cfg[c].enable;
       end
+      wide_q <= chain_cfg.wide;
     end
   end
 
-  // Carrier ports
+  // Carrier ports. The partner of a wide pair sees the lead's transfers and takes the
+  // same samples, but keeps its own tready low and leaves underflows to the lead.
+  assign follower = Partner && wide_now;
+
   always_comb begin
     for (int unsigned c = 0; c < CarriersPerChain; c++) begin
-      car_tready[c] = out_of_reset && strobe && active_now[c];
-      carrier_in[c] = (car_tready[c] && car_tvalid[c]) ? mtp_iq_t'(car_tdata[c]) : '0;
+      take[c] = out_of_reset && strobe && active_now[c] && car_tvalid[c];
+      car_tready[c] = out_of_reset && strobe && active_now[c] && !follower;
+      carrier_in[c] = take[c] ? mtp_iq_t'(car_tdata[c]) : '0;
     end
   end
 
@@ -87,20 +103,22 @@ module mtp_duc
     if (!rst_n) begin
       underflow_event <= '0;
     end else begin
-      underflow_event <= strobe ? (active_now & ~car_tvalid) : '0;
+      underflow_event <= (strobe && !follower) ? (active_now & ~car_tvalid) : '0;
     end
   end
 
   // Carriers
   for (genvar c = 0; c < CarriersPerChain; c++) begin : g_carrier
     mtp_duc_carrier #(
-        .Latency(CarrierLatency)
+        .Latency(CarrierLatency),
+        .Partner(Partner)
     ) u_carrier (
         .clk   (clk),
         .rst_n (rst_n),
         .strobe(strobe),
         .marker(marker),
         .cfg   (carrier_cfg[c]),
+        .wide  (chain_cfg.wide),
         .x     (carrier_in[c]),
         .g     (carrier_out[c])
     );
@@ -166,6 +184,12 @@ module mtp_duc
 
   a_underflow_on_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) underflow_event != '0 |-> $past(strobe));
+
+  a_partner_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) follower |-> car_tready == '0);
+
+  a_partner_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) follower |=> underflow_event == '0);
 `endif
 
 endmodule

@@ -1,25 +1,32 @@
 // One carrier of the DUC: interpolation by three, NCO mixer and gain.
 // Carrier samples shift into an 18-deep delay line on each strobe, and one bank
 // of 18 multipliers per rail computes the three output phases in the three clocks
-// that follow. Each stage loads its part of the configuration when the commit
-// marker reaches it, so every composite sample sees exactly one configuration.
+// that follow. In the 400 MHz mode the same bank computes three of the six phases
+// of the wide filter, the even ones in the lead and the odd ones in the partner,
+// and the NCO steps two wide samples a clock. Each stage loads its part of the
+// configuration when the commit marker reaches it, so every composite sample sees
+// exactly one configuration.
 module mtp_duc_carrier
   import mtp_pkg::*;
   import mtp_coef_pkg::*;
 #(
-    parameter int unsigned Latency = 13
+    parameter int unsigned Latency = 13,
+    parameter bit          Partner = 1'b0
 ) (
     input  logic             clk,
     input  logic             rst_n,
     input  logic             strobe,
     input  logic             marker,
     input  mtp_carrier_cfg_t cfg,
+    input  logic             wide,
     input  mtp_iq_t          x,
     output mtp_iq_t          g
 );
 
   localparam int unsigned Interp = 3;
+  localparam int unsigned WideInterp = 6;
   localparam int unsigned TapsPerPhase = DucTaps / Interp;
+  localparam int unsigned Lane = Partner ? 1 : 0;
   localparam int unsigned FirLatency = 1 + $clog2(TapsPerPhase);
   localparam int unsigned NcoLatency = 5;
   localparam int unsigned AccW = 32;
@@ -42,6 +49,10 @@ module mtp_duc_carrier
     $error("mtp_duc_carrier: pipeline depth %0d does not match Latency %0d", GStage, Latency);
   end
 
+  if (DucWideTaps != WideInterp * TapsPerPhase) begin : g_wide_taps_check
+    $error("mtp_duc_carrier: the wide set needs %0d taps per phase", DucWideTaps / WideInterp);
+  end
+
   function automatic mtp_rail_t round_sat(acc_t value, int unsigned shift);
     acc_t rounded;
     rounded = (value + (acc_t'(1) <<< (shift - 1))) >>> shift;
@@ -56,8 +67,10 @@ module mtp_duc_carrier
   logic             [    WStage:1] marker_q;
   logic             [PhaseStage:1] strobe_q;
   mtp_carrier_cfg_t                cfg_q;
+  logic                            wide_q;
   logic                            restart_q;
-  logic             [    NcoW-1:0] nco_fcw_q;
+  logic             [    NcoW-1:0] nco_step_q;
+  logic             [    NcoW-1:0] nco_start;
   logic             [   GainW-1:0] gain_q;
   logic                            active_q;
   logic                            nco_live_q;
@@ -67,6 +80,7 @@ module mtp_duc_carrier
   mtp_rail_t                       in_phase   [TapsPerPhase];
   mtp_rail_t                       quadrature [TapsPerPhase];
   logic             [BwClassW-1:0] class_sel;
+  logic                            wide_sel;
   int unsigned                     phase_sel;
   acc_t                            filtered_i;
   acc_t                            filtered_q;
@@ -88,8 +102,9 @@ module mtp_duc_carrier
       marker_q <= '0;
       strobe_q <= '0;
       cfg_q <= '0;
+      wide_q <= 1'b0;
       restart_q <= 1'b0;
-      nco_fcw_q <= '0;
+      nco_step_q <= '0;
       gain_q <= '0;
       active_q <= 1'b0;
       nco_live_q <= 1'b0;
@@ -98,10 +113,12 @@ module mtp_duc_carrier
       strobe_q <= {strobe_q[PhaseStage-1:1], strobe};
       if (marker) begin
         cfg_q <= cfg;
-        restart_q <= (cfg.nco_fcw != cfg_q.nco_fcw) || (cfg.enable && !cfg_q.enable);
+        wide_q <= wide;
+        restart_q <= (cfg.nco_fcw != cfg_q.nco_fcw) || (cfg.enable && !cfg_q.enable) ||
+            (wide != wide_q);
       end
       if (marker_q[PhaseStage-1]) begin
-        nco_fcw_q <= cfg_q.nco_fcw;
+        nco_step_q <= wide_q ? {cfg_q.nco_fcw[NcoW-2:0], 1'b0} : cfg_q.nco_fcw;
       end
       if (marker_q[WStage-1]) begin
         gain_q <= cfg_q.gain;
@@ -129,6 +146,7 @@ module mtp_duc_carrier
 
   // Coefficients for the phase computed in the next clock
   assign class_sel = marker ? cfg.bw_class : cfg_q.bw_class;
+  assign wide_sel  = marker ? wide : wide_q;
 
   always_comb begin
     if (strobe) begin
@@ -142,7 +160,11 @@ module mtp_duc_carrier
 
   always_ff @(posedge clk) begin
     for (int unsigned j = 0; j < TapsPerPhase; j++) begin
-      coef_q[j] <= DucCoef[32'(class_sel)*DucTaps+Interp*j+phase_sel];
+      if (wide_sel) begin
+        coef_q[j] <= DucWideCoef[32'(class_sel)*DucWideTaps+WideInterp*j+2*phase_sel+Lane];
+      end else begin
+        coef_q[j] <= DucCoef[32'(class_sel)*DucTaps+Interp*j+phase_sel];
+      end
     end
   end
 
@@ -177,13 +199,16 @@ module mtp_duc_carrier
     u_q.q <= round_sat(filtered_q, FilterShift);
   end
 
-  // NCO
+  // NCO, with the partner of a wide pair one wide sample ahead of the lead
+  assign nco_start = (Partner && wide_q) ? cfg_q.nco_fcw : '0;
+
   mtp_duc_nco u_nco (
       .clk    (clk),
       .rst_n  (rst_n),
       .run    (nco_live_q || strobe_q[PhaseStage]),
       .restart(marker_q[PhaseStage-1] && restart_q),
-      .fcw    (nco_fcw_q),
+      .start  (nco_start),
+      .step   (nco_step_q),
       .phasor (phasor)
   );
 

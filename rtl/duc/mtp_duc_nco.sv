@@ -7,7 +7,8 @@ module mtp_duc_nco
     input  logic               rst_n,
     input  logic               run,
     input  logic               restart,
-    input  logic    [NcoW-1:0] fcw,
+    input  logic    [NcoW-1:0] start,
+    input  logic    [NcoW-1:0] step,
     output mtp_iq_t            phasor
 );
 
@@ -45,9 +46,9 @@ module mtp_duc_nco
     if (!rst_n) begin
       phase_q <= '0;
     end else if (restart) begin
-      phase_q <= '0;
+      phase_q <= start;
     end else if (run) begin
-      phase_q <= phase_q + fcw;
+      phase_q <= phase_q + step;
     end
   end
 
