@@ -3,7 +3,7 @@
 PYTHON ?= python3
 BUILD ?= build
 JOBS ?= $(shell nproc)
-BUILDS := mtp_dfe mtp_dfe_1ch
+BUILDS := mtp_dfe mtp_dfe_1ch mtp_dfe_2ch
 
 .PHONY: all lint test coverage formal mutants elab timing synth pnr pnr-report pnr-synth-report gl gl-netlist gl-sim gl-reset tables regs judge-scatter judge-sweep judge-sweep-bug clean
 

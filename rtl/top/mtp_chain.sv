@@ -1,7 +1,9 @@
 // One transmit chain from the carrier ports to the DAC port
 module mtp_chain
   import mtp_pkg::*;
-(
+#(
+    parameter bit Partner = 1'b0
+) (
     input logic clk,
 
     // Reset leaves of the chain units
@@ -56,7 +58,9 @@ module mtp_chain
   mtp_tx_pair_t   predistorted;
 
   // Upconversion
-  mtp_duc u_duc (
+  mtp_duc #(
+      .Partner(Partner)
+  ) u_duc (
       .clk            (clk),
       .rst_n          (duc_rst_n),
       .out_of_reset   (duc_out_of_reset),

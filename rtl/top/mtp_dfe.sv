@@ -107,9 +107,11 @@ module mtp_dfe
   logic              [NumChains-1:0]      pulse_wr_ready;
   mtp_pulse_wr_t                          pulse_wr;
 
-  // LUT writes toward the chains
+  // LUT writes toward the chains, before and after the pairing of wide chains
   logic              [NumChains-1:0]      lut_wr_valid;
   logic              [NumChains-1:0]      lut_wr_ready;
+  logic              [NumChains-1:0]      chain_lut_valid;
+  logic              [NumChains-1:0]      chain_lut_ready;
   mtp_lut_wr_t                            lut_wr;
   logic              [NumChains-1:0]      import_lut_valid;
   logic              [NumChains-1:0]      import_lut_ready;
@@ -143,6 +145,8 @@ module mtp_dfe
   mtp_lut_wr_t                            manager_lut;
   logic              [NumChains-1:0]      lut_bank_own;
   logic              [NumChains-1:0]      lut_bank_sel;
+  logic              [NumChains-1:0]      chain_bank_own;
+  logic              [NumChains-1:0]      chain_bank_sel;
   logic              [NumChains-1:0]      lut_bank_writeback;
   logic              [NumChains-1:0][1:0] lut_write_begin;
   logic              [NumChains-1:0][1:0] lut_write_end;
@@ -282,8 +286,66 @@ module mtp_dfe
     end
   end
 
+  // Pairs of chains. A wide pair takes its carriers on the lead's ports, writes every
+  // LUT entry of the wide chain into both halves in the same clock, and selects the
+  // partner's LUT bank from the lead.
+  localparam int unsigned NumPairs = NumChains / 2;
+
+  logic [NumChains-1:0][CarriersPerChain-1:0][31:0] duc_tdata;
+  logic [NumChains-1:0][CarriersPerChain-1:0]       duc_tvalid;
+  logic [NumChains-1:0]                             pair_wide;
+
+  for (genvar c = 0; c < NumChains; c++) begin : g_chain_inputs
+    if (c % 2 == 1) begin : g_partner
+      assign pair_wide[c] = cfg.chain[c-1].wide;
+      assign duc_tdata[c] = pair_wide[c] ? duc_tdata[c-1] :
+          car_tdata[c*CarriersPerChain+:CarriersPerChain];
+      assign duc_tvalid[c] = pair_wide[c] ? duc_tvalid[c-1] :
+          car_tvalid[c*CarriersPerChain+:CarriersPerChain];
+    end else begin : g_lead
+      assign pair_wide[c]  = (c + 1 < NumChains) && cfg.chain[c].wide;
+      assign duc_tdata[c]  = car_tdata[c*CarriersPerChain+:CarriersPerChain];
+      assign duc_tvalid[c] = car_tvalid[c*CarriersPerChain+:CarriersPerChain];
+    end
+  end
+
+  // Ready toward the merge never depends on its valid, so the cross terms make no loop
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    localparam int unsigned Lead = 2 * p;
+    localparam int unsigned Half = 2 * p + 1;
+
+    always_comb begin
+      if (pair_wide[Lead]) begin
+        chain_lut_valid[Lead] = lut_wr_valid[Lead] && chain_lut_ready[Half];
+        chain_lut_valid[Half] = lut_wr_valid[Lead] && chain_lut_ready[Lead];
+        lut_wr_ready[Lead]    = chain_lut_ready[Lead] && chain_lut_ready[Half];
+        lut_wr_ready[Half]    = 1'b0;
+        chain_bank_own[Half]  = lut_bank_own[Lead];
+        chain_bank_sel[Half]  = lut_bank_sel[Lead];
+      end else begin
+        chain_lut_valid[Lead] = lut_wr_valid[Lead];
+        chain_lut_valid[Half] = lut_wr_valid[Half];
+        lut_wr_ready[Lead]    = chain_lut_ready[Lead];
+        lut_wr_ready[Half]    = chain_lut_ready[Half];
+        chain_bank_own[Half]  = lut_bank_own[Half];
+        chain_bank_sel[Half]  = lut_bank_sel[Half];
+      end
+      chain_bank_own[Lead] = lut_bank_own[Lead];
+      chain_bank_sel[Lead] = lut_bank_sel[Lead];
+    end
+  end
+
+  if (NumChains % 2 == 1) begin : g_single
+    assign chain_lut_valid[NumChains-1] = lut_wr_valid[NumChains-1];
+    assign lut_wr_ready[NumChains-1]    = chain_lut_ready[NumChains-1];
+    assign chain_bank_own[NumChains-1]  = lut_bank_own[NumChains-1];
+    assign chain_bank_sel[NumChains-1]  = lut_bank_sel[NumChains-1];
+  end
+
   for (genvar c = 0; c < NumChains; c++) begin : g_chain
-    mtp_chain u_chain (
+    mtp_chain #(
+        .Partner(c % 2 == 1)
+    ) u_chain (
         .clk             (clk),
         .duc_rst_n       (chain_rst_n[c][RstDuc]),
         .cfr_rst_n       (chain_rst_n[c][RstCfr]),
@@ -294,17 +356,17 @@ module mtp_dfe
         .strobe          (strobe),
         .marker          (marker),
         .chain_cfg       (cfg.chain[c]),
-        .car_tdata       (car_tdata[c*CarriersPerChain+:CarriersPerChain]),
-        .car_tvalid      (car_tvalid[c*CarriersPerChain+:CarriersPerChain]),
+        .car_tdata       (duc_tdata[c]),
+        .car_tvalid      (duc_tvalid[c]),
         .car_tready      (car_tready[c*CarriersPerChain+:CarriersPerChain]),
         .pulse_wr_valid  (pulse_wr_valid[c]),
         .pulse_wr_ready  (pulse_wr_ready[c]),
         .pulse_wr        (pulse_wr),
-        .lut_wr_valid    (lut_wr_valid[c]),
-        .lut_wr_ready    (lut_wr_ready[c]),
+        .lut_wr_valid    (chain_lut_valid[c]),
+        .lut_wr_ready    (chain_lut_ready[c]),
         .lut_wr          (lut_wr),
-        .lut_bank_own    (lut_bank_own[c]),
-        .lut_bank_sel    (lut_bank_sel[c]),
+        .lut_bank_own    (chain_bank_own[c]),
+        .lut_bank_sel    (chain_bank_sel[c]),
         .ref_pair        (ref_pairs[c]),
         .dac_data        (dac_data[c]),
         .dac_valid       (dac_valid[c]),
@@ -719,11 +781,27 @@ module mtp_dfe
   );
 
   // Outputs that no unit reads in every build: the busy flags, the job end cause
-  // (shown in CH_ADAPT_STATUS through the manager's status), the bank use and the
-  // clears of absent chains
+  // (shown in CH_ADAPT_STATUS through the manager's status), the bank use, the
+  // clears of absent chains and the wide bits of a build without pairs
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_status;
-  assign unused_status = ^{align_busy, adapt_busy, job_end_cause, bank_use, pa_clear};
+  assign unused_status = ^{align_busy, adapt_busy, job_end_cause, bank_use, pa_clear, pair_wide};
   /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  // The configuration unit refuses LUT imports to a wide partner, and the manager never
+  // adapts one
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair_check
+    a_partner_lut_idle :
+    assert property (@(posedge clk) disable iff (!top_rst_n)
+      pair_wide[2*p] |-> !lut_wr_valid[2*p+1]);
+
+    a_pair_lut_both :
+    assert property (@(posedge clk) disable iff (!top_rst_n)
+      pair_wide[2*p] && lut_wr_valid[2*p] && lut_wr_ready[2*p]
+      |-> chain_lut_valid[2*p] && chain_lut_valid[2*p+1]
+      && chain_lut_ready[2*p] && chain_lut_ready[2*p+1]);
+  end
+`endif
 
 endmodule

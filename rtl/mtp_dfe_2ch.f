@@ -1,0 +1,2 @@
+-F mtp_dfe.f
+-GNumChains=2
