@@ -44,6 +44,10 @@ module mtp_chain
     output logic [      3:0] pa_status,
     output logic             pa_fault_set,
 
+    // Other half of the pair
+    output mtp_out_pkg::mtp_out_link_t out_link_out,
+    input  mtp_out_pkg::mtp_out_link_t out_link_in,
+
     output logic [CarriersPerChain-1:0] underflow_event,
     output logic                        sum_sat_event,
     output logic [       CfrStages-1:0] cfr_miss_event,
@@ -108,7 +112,9 @@ module mtp_chain
   );
 
   // Output stage
-  mtp_out u_out (
+  mtp_out #(
+      .Partner(Partner)
+  ) u_out (
       .clk          (clk),
       .rst_n        (out_rst_n),
       .din          (predistorted),
@@ -121,7 +127,9 @@ module mtp_chain
       .pa_en        (pa_en),
       .pa_ramp      (pa_ramp),
       .pa_status    (pa_status),
-      .pa_fault_set (pa_fault_set)
+      .pa_fault_set (pa_fault_set),
+      .link_out     (out_link_out),
+      .link_in      (out_link_in)
   );
 
 endmodule

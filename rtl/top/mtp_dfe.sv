@@ -291,19 +291,28 @@ module mtp_dfe
   // partner's LUT bank from the lead.
   localparam int unsigned NumPairs = NumChains / 2;
 
-  logic [NumChains-1:0][CarriersPerChain-1:0][31:0] duc_tdata;
-  logic [NumChains-1:0][CarriersPerChain-1:0]       duc_tvalid;
-  logic [NumChains-1:0]                             pair_wide;
+  logic                       [NumChains-1:0][CarriersPerChain-1:0][31:0] duc_tdata;
+  logic                       [NumChains-1:0][CarriersPerChain-1:0]       duc_tvalid;
+  logic                       [NumChains-1:0]                             pair_wide;
+
+  mtp_out_pkg::mtp_out_link_t [NumChains-1:0]                             out_link_out;
+  mtp_out_pkg::mtp_out_link_t [NumChains-1:0]                             out_link_in;
 
   for (genvar c = 0; c < NumChains; c++) begin : g_chain_inputs
     if (c % 2 == 1) begin : g_partner
       assign pair_wide[c] = cfg.chain[c-1].wide;
+      assign out_link_in[c] = out_link_out[c-1];
       assign duc_tdata[c] = pair_wide[c] ? duc_tdata[c-1] :
           car_tdata[c*CarriersPerChain+:CarriersPerChain];
       assign duc_tvalid[c] = pair_wide[c] ? duc_tvalid[c-1] :
           car_tvalid[c*CarriersPerChain+:CarriersPerChain];
     end else begin : g_lead
-      assign pair_wide[c]  = (c + 1 < NumChains) && cfg.chain[c].wide;
+      assign pair_wide[c] = (c + 1 < NumChains) && cfg.chain[c].wide;
+      if (c + 1 < NumChains) begin : g_paired
+        assign out_link_in[c] = out_link_out[c+1];
+      end else begin : g_alone
+        assign out_link_in[c] = '0;
+      end
       assign duc_tdata[c]  = car_tdata[c*CarriersPerChain+:CarriersPerChain];
       assign duc_tvalid[c] = car_tvalid[c*CarriersPerChain+:CarriersPerChain];
     end
@@ -340,6 +349,12 @@ module mtp_dfe
     assign lut_wr_ready[NumChains-1]    = chain_lut_ready[NumChains-1];
     assign chain_bank_own[NumChains-1]  = lut_bank_own[NumChains-1];
     assign chain_bank_sel[NumChains-1]  = lut_bank_sel[NumChains-1];
+
+    // A chain without a pair sends its links nowhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_links;
+    assign unused_links = ^{out_link_out[NumChains-1]};
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   for (genvar c = 0; c < NumChains; c++) begin : g_chain
@@ -376,6 +391,8 @@ module mtp_dfe
         .pa_ramp         (pa_ramp[c]),
         .pa_status       (pa_status[c]),
         .pa_fault_set    (pa_fault_set[c]),
+        .out_link_out    (out_link_out[c]),
+        .out_link_in     (out_link_in[c]),
         .underflow_event (chain_events[c].underflow),
         .sum_sat_event   (chain_events[c].sum_sat),
         .cfr_miss_event  (chain_events[c].cfr_miss),
