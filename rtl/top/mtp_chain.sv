@@ -45,6 +45,10 @@ module mtp_chain
     output logic             pa_fault_set,
 
     // Other half of the pair
+    output mtp_cfr_pkg::mtp_cfr_link_t cfr_link_out,
+    input  mtp_cfr_pkg::mtp_cfr_link_t cfr_link_in,
+    output mtp_dpd_pkg::mtp_dpd_link_t dpd_link_out,
+    input  mtp_dpd_pkg::mtp_dpd_link_t dpd_link_in,
     output mtp_out_pkg::mtp_out_link_t out_link_out,
     input  mtp_out_pkg::mtp_out_link_t out_link_in,
 
@@ -52,6 +56,7 @@ module mtp_chain
     output logic                        sum_sat_event,
     output logic [       CfrStages-1:0] cfr_miss_event,
     output logic                        clip_event,
+    output logic                        clip_wide,
     output logic                        hb_sat_event,
     output logic [                 1:0] dpd_sat_event,
     output logic [                 1:0] out_sat_event
@@ -80,7 +85,9 @@ module mtp_chain
   );
 
   // Crest reduction
-  mtp_cfr u_cfr (
+  mtp_cfr #(
+      .Partner(Partner)
+  ) u_cfr (
       .clk           (clk),
       .rst_n         (cfr_rst_n),
       .din           (composite),
@@ -90,11 +97,16 @@ module mtp_chain
       .chain_cfg     (chain_cfg),
       .dout          (crest_reduced),
       .miss_event    (cfr_miss_event),
-      .clip_event    (clip_event)
+      .clip_event    (clip_event),
+      .clip_wide     (clip_wide),
+      .link_out      (cfr_link_out),
+      .link_in       (cfr_link_in)
   );
 
   // Interpolation and predistortion
-  mtp_dpd u_dpd (
+  mtp_dpd #(
+      .Partner(Partner)
+  ) u_dpd (
       .clk          (clk),
       .rst_n        (dpd_rst_n),
       .out_of_reset (dpd_out_of_reset),
@@ -107,6 +119,8 @@ module mtp_chain
       .lut_wr       (lut_wr),
       .lut_bank_own (lut_bank_own),
       .lut_bank_sel (lut_bank_sel),
+      .link_out     (dpd_link_out),
+      .link_in      (dpd_link_in),
       .hb_sat_event (hb_sat_event),
       .dpd_sat_event(dpd_sat_event)
   );

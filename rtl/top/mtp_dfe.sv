@@ -206,13 +206,13 @@ module mtp_dfe
   assign top_rst_n = unit_rst_n[RstTop];
 
   // Register file and commit
-  mtp_cfg_t        cfg;
-  logic            strobe;
-  logic            marker;
-  mtp_event_t      events;
-  mtp_cmd_t        cmd;
-  mtp_cmd_status_t cmd_status;
-  mtp_bank_use_t   bank_use;
+  mtp_cfg_t                        cfg;
+  logic                            strobe;
+  logic                            marker;
+  mtp_event_t                      events;
+  mtp_cmd_t                        cmd;
+  mtp_cmd_status_t                 cmd_status;
+  mtp_bank_use_t                   bank_use;
   logic            [NumChains-1:0] coef_clear;
 
   mtp_cfg #(
@@ -297,12 +297,19 @@ module mtp_dfe
   logic                       [NumChains-1:0][CarriersPerChain-1:0]       duc_tvalid;
   logic                       [NumChains-1:0]                             pair_wide;
 
+  mtp_cfr_pkg::mtp_cfr_link_t [NumChains-1:0]                             cfr_link_out;
+  mtp_cfr_pkg::mtp_cfr_link_t [NumChains-1:0]                             cfr_link_in;
+  mtp_dpd_pkg::mtp_dpd_link_t [NumChains-1:0]                             dpd_link_out;
+  mtp_dpd_pkg::mtp_dpd_link_t [NumChains-1:0]                             dpd_link_in;
   mtp_out_pkg::mtp_out_link_t [NumChains-1:0]                             out_link_out;
   mtp_out_pkg::mtp_out_link_t [NumChains-1:0]                             out_link_in;
+  logic                       [NumChains-1:0]                             clip_wide;
 
   for (genvar c = 0; c < NumChains; c++) begin : g_chain_inputs
     if (c % 2 == 1) begin : g_partner
       assign pair_wide[c] = cfg.chain[c-1].wide;
+      assign cfr_link_in[c] = cfr_link_out[c-1];
+      assign dpd_link_in[c] = dpd_link_out[c-1];
       assign out_link_in[c] = out_link_out[c-1];
       assign duc_tdata[c] = pair_wide[c] ? duc_tdata[c-1] :
           car_tdata[c*CarriersPerChain+:CarriersPerChain];
@@ -311,8 +318,12 @@ module mtp_dfe
     end else begin : g_lead
       assign pair_wide[c] = (c + 1 < NumChains) && cfg.chain[c].wide;
       if (c + 1 < NumChains) begin : g_paired
+        assign cfr_link_in[c] = cfr_link_out[c+1];
+        assign dpd_link_in[c] = dpd_link_out[c+1];
         assign out_link_in[c] = out_link_out[c+1];
       end else begin : g_alone
+        assign cfr_link_in[c] = '0;
+        assign dpd_link_in[c] = '0;
         assign out_link_in[c] = '0;
       end
       assign duc_tdata[c]  = car_tdata[c*CarriersPerChain+:CarriersPerChain];
@@ -355,7 +366,9 @@ module mtp_dfe
     // A chain without a pair sends its links nowhere
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_links;
-    assign unused_links = ^{out_link_out[NumChains-1]};
+    assign unused_links = ^{
+      cfr_link_out[NumChains-1], dpd_link_out[NumChains-1], out_link_out[NumChains-1]
+    };
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
@@ -393,12 +406,17 @@ module mtp_dfe
         .pa_ramp         (pa_ramp[c]),
         .pa_status       (pa_status[c]),
         .pa_fault_set    (pa_fault_set[c]),
+        .cfr_link_out    (cfr_link_out[c]),
+        .cfr_link_in     (cfr_link_in[c]),
+        .dpd_link_out    (dpd_link_out[c]),
+        .dpd_link_in     (dpd_link_in[c]),
         .out_link_out    (out_link_out[c]),
         .out_link_in     (out_link_in[c]),
         .underflow_event (chain_events[c].underflow),
         .sum_sat_event   (chain_events[c].sum_sat),
         .cfr_miss_event  (chain_events[c].cfr_miss),
         .clip_event      (chain_events[c].clip),
+        .clip_wide       (clip_wide[c]),
         .hb_sat_event    (chain_events[c].hb_sat),
         .dpd_sat_event   (chain_events[c].dpd_sat),
         .out_sat_event   (chain_events[c].out_sat)
@@ -802,10 +820,14 @@ module mtp_dfe
 
   // Outputs that no unit reads in every build: the busy flags, the job end cause
   // (shown in CH_ADAPT_STATUS through the manager's status), the bank use, the
-  // clears of absent chains and the wide bits of a build without pairs
+  // clears of absent chains and the wide bits of a build without pairs. The clipper's
+  // wide bit is left open because the configuration unit moves the clip count of a
+  // pair to the lead at a fixed delay after the marker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_status;
-  assign unused_status = ^{align_busy, adapt_busy, job_end_cause, bank_use, pa_clear, pair_wide};
+  assign unused_status = ^{
+    align_busy, adapt_busy, job_end_cause, bank_use, pa_clear, pair_wide, clip_wide
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
