@@ -1,7 +1,9 @@
 // One transmit chain from the carrier ports to the DAC port
 module mtp_chain
   import mtp_pkg::*;
-(
+#(
+    parameter bit Partner = 1'b0
+) (
     input logic clk,
 
     // Reset leaves of the chain units
@@ -42,10 +44,19 @@ module mtp_chain
     output logic [      3:0] pa_status,
     output logic             pa_fault_set,
 
+    // Other half of the pair
+    output mtp_cfr_pkg::mtp_cfr_link_t cfr_link_out,
+    input  mtp_cfr_pkg::mtp_cfr_link_t cfr_link_in,
+    output mtp_dpd_pkg::mtp_dpd_link_t dpd_link_out,
+    input  mtp_dpd_pkg::mtp_dpd_link_t dpd_link_in,
+    output mtp_out_pkg::mtp_out_link_t out_link_out,
+    input  mtp_out_pkg::mtp_out_link_t out_link_in,
+
     output logic [CarriersPerChain-1:0] underflow_event,
     output logic                        sum_sat_event,
     output logic [       CfrStages-1:0] cfr_miss_event,
     output logic                        clip_event,
+    output logic                        clip_wide,
     output logic                        hb_sat_event,
     output logic [                 1:0] dpd_sat_event,
     output logic [                 1:0] out_sat_event
@@ -56,7 +67,9 @@ module mtp_chain
   mtp_tx_pair_t   predistorted;
 
   // Upconversion
-  mtp_duc u_duc (
+  mtp_duc #(
+      .Partner(Partner)
+  ) u_duc (
       .clk            (clk),
       .rst_n          (duc_rst_n),
       .out_of_reset   (duc_out_of_reset),
@@ -72,7 +85,9 @@ module mtp_chain
   );
 
   // Crest reduction
-  mtp_cfr u_cfr (
+  mtp_cfr #(
+      .Partner(Partner)
+  ) u_cfr (
       .clk           (clk),
       .rst_n         (cfr_rst_n),
       .din           (composite),
@@ -82,11 +97,16 @@ module mtp_chain
       .chain_cfg     (chain_cfg),
       .dout          (crest_reduced),
       .miss_event    (cfr_miss_event),
-      .clip_event    (clip_event)
+      .clip_event    (clip_event),
+      .clip_wide     (clip_wide),
+      .link_out      (cfr_link_out),
+      .link_in       (cfr_link_in)
   );
 
   // Interpolation and predistortion
-  mtp_dpd u_dpd (
+  mtp_dpd #(
+      .Partner(Partner)
+  ) u_dpd (
       .clk          (clk),
       .rst_n        (dpd_rst_n),
       .out_of_reset (dpd_out_of_reset),
@@ -99,12 +119,16 @@ module mtp_chain
       .lut_wr       (lut_wr),
       .lut_bank_own (lut_bank_own),
       .lut_bank_sel (lut_bank_sel),
+      .link_out     (dpd_link_out),
+      .link_in      (dpd_link_in),
       .hb_sat_event (hb_sat_event),
       .dpd_sat_event(dpd_sat_event)
   );
 
   // Output stage
-  mtp_out u_out (
+  mtp_out #(
+      .Partner(Partner)
+  ) u_out (
       .clk          (clk),
       .rst_n        (out_rst_n),
       .din          (predistorted),
@@ -117,7 +141,9 @@ module mtp_chain
       .pa_en        (pa_en),
       .pa_ramp      (pa_ramp),
       .pa_status    (pa_status),
-      .pa_fault_set (pa_fault_set)
+      .pa_fault_set (pa_fault_set),
+      .link_out     (out_link_out),
+      .link_in      (out_link_in)
   );
 
 endmodule
