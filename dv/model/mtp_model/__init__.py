@@ -12,6 +12,7 @@ from .config import (
     random_lut,
 )
 from .transmit import LATENCY, ChainResult, run_chain
+from . import wide
 
 __all__ = [
     "LATENCY",

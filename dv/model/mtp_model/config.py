@@ -28,6 +28,7 @@ class CfrConfig:
     clip_enable: bool = False
     clip_threshold: int = 0
     pulse_bank: int = 0
+    pulse_half: tuple = (127, 127)
 
 
 @dataclass(frozen=True)
@@ -52,6 +53,7 @@ class ChainConfig:
     cfr: CfrConfig = field(default_factory=CfrConfig)
     dpd: DpdConfig = field(default_factory=DpdConfig)
     out_gain: int = UNITY_GAIN
+    wide: bool = False
 
     def carrier_active(self, index):
         return bool(self.enable and self.carriers[index].enable)

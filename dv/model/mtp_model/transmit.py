@@ -30,17 +30,22 @@ def _delayed(x, delay):
 
 # DUC
 
-def interpolate_rail(x, classes):
-    """u[n] for composite n = 3k + p, with the filter class applying to each n."""
-    taps = tables.load()["duc"]
-    history = _history(x, DUC_PHASE_TAPS)
-    count = 3 * len(x)
+def interpolate_rail(x, classes, taps=None, ratio=3):
+    """u[n] for composite n = ratio * k + p, with the filter class applying to each n.
+
+    taps defaults to the interpolation tables by three; the wide DUC passes its own tables
+    with ratio 6.
+    """
+    if taps is None:
+        taps = tables.load()["duc"]
+    history = _history(x, taps.shape[1] // ratio)
+    count = ratio * len(x)
     out = np.zeros(count, dtype=np.int64)
     for cls in np.unique(classes):
         wanted = classes == cls
-        for phase in range(3):
-            sums = ((history * taps[cls][phase::3]) >> 2).sum(axis=1)
-            rows = np.arange(phase, count, 3)
+        for phase in range(ratio):
+            sums = ((history * taps[cls][phase::ratio]) >> 2).sum(axis=1)
+            rows = np.arange(phase, count, ratio)
             pick = wanted[rows]
             out[rows[pick]] = sums[pick]
     out, _ = fixed.sat16(fixed.rnd(out, 13))
@@ -250,6 +255,7 @@ def run_chain(carriers, schedule, lut=None, valid=None):
             previous = configs[index - 1]
             changed = config.carriers[carrier].nco_fcw != previous.carriers[carrier].nco_fcw
             activated = config.carrier_active(carrier) and not previous.carrier_active(carrier)
+            changed |= config.wide != previous.wide
             if (changed or activated) and 3 * k0 < count:
                 reset[3 * k0] = True
         cos, sin = nco_cos_sin(nco_phase(fcw, reset))
