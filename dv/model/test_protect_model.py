@@ -46,7 +46,7 @@ def test_ramp_rounding_of_negative_samples():
 
 
 def test_specification_example():
-    """ramp_step 256 reaches unity in 64 clocks, a peak in clock 1000 zeroes R by 1019."""
+    """ramp_step 256 reaches unity in 64 clocks, a peak in clock 1000 zeroes R by 1007."""
     enabled = np.zeros(CLOCKS, dtype=bool)
     enabled[100:] = True
     y1 = constant_pairs(1000)
@@ -56,14 +56,13 @@ def test_specification_example():
     result = run_protect(y1, enabled, settings)
     assert result.ramp[99] == 0 and result.ramp[100] == 256
     assert first(result.ramp == UNITY) == 100 + 63
-    assert result.ramp[1003] == UNITY
-    assert result.ramp[1004] == 15360
-    assert result.ramp[1018] == 1024 and result.ramp[1019] == 0
-    assert first(~result.pa_en, 100) == 1019
-    assert not result.ramp[1019:].any() and not result.pa_en[1019:].any()
-    assert result.latch[1000] and not result.latch[999]
-    assert result.bits[1000].tolist() == [False, True, False]
-    assert np.flatnonzero(result.irq).tolist() == [1000]
+    assert result.ramp[1000:1004].tolist() == [UNITY] * 4
+    assert result.ramp[1004:1008].tolist() == [12288, 8192, 4096, 0]
+    assert first(~result.pa_en, 100) == 1007
+    assert not result.ramp[1007:].any() and not result.pa_en[1007:].any()
+    assert result.latch[1001] and not result.latch[1000]
+    assert result.bits[1001].tolist() == [False, True, False]
+    assert np.flatnonzero(result.irq).tolist() == [1001]
 
 
 def test_disabled_chain_holds_ramp_at_zero_and_restarts():
@@ -87,8 +86,8 @@ def test_timing_table_and_bound():
     y1[t0, 2] = 200
     peak = run_protect(y1, enabled, {**settings, "peak_threshold": np.full(CLOCKS, 200 ** 2 - 1)})
     assert first(peak.ramp < UNITY) == t0 + 4
-    assert first(peak.ramp == 0) == t0 + 19
-    assert t0 + 19 - (t0 - 8) <= 32
+    assert first(peak.ramp == 0) == t0 + 7
+    assert t0 + 7 - (t0 - 8) == 15 <= 16
 
     # Average: block of 16 clocks ending in t0 = 1215
     t0 = 1215
@@ -97,18 +96,18 @@ def test_timing_table_and_bound():
     average = run_protect(y1, enabled, {**settings, "avg_window_log2": np.full(CLOCKS, 4),
                                         "avg_threshold": np.full(CLOCKS, 2 * 100 ** 2 - 1)})
     assert np.flatnonzero(average.average_event).tolist() == [t0]
-    assert first(average.ramp < UNITY) == t0 + 8
-    assert first(average.ramp == 0) == t0 + 23
-    assert t0 + 23 - (t0 - 8) <= 32
+    assert first(average.ramp < UNITY) == t0 + 5
+    assert first(average.ramp == 0) == t0 + 8
+    assert t0 + 8 - (t0 - 8) == 16 <= 16
 
     # Pin high from the edge that starts clock s, so it changed in clock s - 1
     s = 1300
     pin = np.zeros(CLOCKS, dtype=bool)
     pin[s:] = True
     fault = run_protect(constant_pairs(10), enabled, flat_settings(), pin_edge=pin)
-    assert first(fault.ramp < UNITY) == s + 6
-    assert first(fault.ramp == 0) == s + 21
-    assert s + 21 - (s - 1) <= 32
+    assert first(fault.ramp < UNITY) == s + 5
+    assert first(fault.ramp == 0) == s + 8
+    assert s + 8 - (s - 1) == 9 <= 16
     assert fault.bits[s + 2].tolist() == [True, False, False] and not fault.latch[s + 1]
 
 
@@ -132,8 +131,8 @@ def test_fault_is_sticky_until_clear_and_ramps_up_after():
     result = run_protect(constant_pairs(10), enabled, flat_settings(ramp_step=512), pin_edge=pin, clear=clear)
     assert result.latch[1002:1501].all()
     assert not result.latch[1501]
-    assert result.ramp[1504] == 0 and result.ramp[1505] == 512
-    assert result.ramp[1505 + 31] == UNITY
+    assert result.ramp[1503] == 0 and result.ramp[1504] == 512
+    assert result.ramp[1504 + 31] == UNITY
     assert np.flatnonzero(result.irq).tolist() == [1002, 1051]
 
 

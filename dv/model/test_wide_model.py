@@ -152,3 +152,114 @@ def replace_gain(config, gain):
     from dataclasses import replace
 
     return replace(config, out_gain=gain)
+
+
+# Output stage of a wide chain
+
+def constant_pair_result(rows, value, wide_rows=None):
+    lead = np.full((rows, 4), value, dtype=np.int64)
+    partner = np.full((rows, 4), value, dtype=np.int64)
+    wide_mask = np.ones(rows, dtype=bool) if wide_rows is None else wide_rows
+    valid = np.ones(rows, dtype=bool)
+    return wide.PairResult(lead, partner, valid, valid.copy(), wide_mask, None, None, None)
+
+
+def protect_run(pair, clocks, **kwargs):
+    from mtp_model.protect import ProtectConfig, run_pair_protect
+
+    lead_protect = kwargs.pop("lead_protect", Schedule.fixed(ProtectConfig()))
+    partner_protect = kwargs.pop("partner_protect", Schedule.fixed(ProtectConfig()))
+    return run_pair_protect(pair, lead_protect, partner_protect, clocks, latency=0, **kwargs)
+
+
+def test_wide_pin_fault_example():
+    """Lead pin high at the edge starting 2000: latch in 2002, R 12288, 8192, 4096, zero from 2008."""
+    clocks = 2100
+    pin = np.zeros(clocks, dtype=bool)
+    pin[2000:] = True
+    partner_pin = np.zeros(clocks, dtype=bool)
+    partner_pin[500:] = True
+    ports = protect_run(constant_pair_result(clocks, 1000), clocks, lead_pin=pin, partner_pin=partner_pin)
+    assert ports.lead.latch[2002] and not ports.lead.latch[2001]
+    assert ports.lead_ramp[2004:2009].tolist() == [16384, 12288, 8192, 4096, 0]
+    assert ports.lead_pairs[2005].tolist() == [750] * 4 and ports.partner_pairs[2005].tolist() == [750] * 4
+    assert ports.partner_pairs[2007].tolist() == [250] * 4
+    assert not ports.lead_pairs[2008:].any() and not ports.partner_pairs[2008:].any()
+    assert first_index(~ports.lead_pa_en) == 2008
+    assert not ports.partner.latch.any()
+    assert not ports.partner_pa_en.any() and not ports.partner_ramp.any()
+    assert ports.partner_valid.all() and ports.lead_valid.all()
+
+
+def first_index(mask):
+    hits = np.flatnonzero(mask)
+    return int(hits[0]) if len(hits) else None
+
+
+@pytest.mark.parametrize("column", [0, 2, 4, 6])
+def test_wide_peak_on_any_of_four_samples(column):
+    from mtp_model.protect import ProtectConfig
+
+    clocks = 400
+    pair = constant_pair_result(clocks, 10)
+    t0 = 300
+    rows = np.concatenate([pair.lead_pairs, pair.partner_pairs], axis=1)
+    rows[t0, column] = 5000
+    pair = wide.PairResult(rows[:, :4], rows[:, 4:], pair.lead_valid, pair.partner_valid, pair.wide, None, None, None)
+    config = ProtectConfig(protect_enable=True, peak_threshold=4999 ** 2, avg_threshold=2 ** 32 - 1)
+    ports = protect_run(pair, clocks, lead_protect=Schedule.fixed(config), partner_protect=Schedule.fixed(config))
+    assert np.flatnonzero(ports.lead.peak_event).tolist() == [t0]
+    assert ports.lead.bits[t0 + 1].tolist() == [False, True, False]
+    assert first_index(ports.lead_ramp == 0) == t0 + 7
+    # 64 samples from the pair leaving the predistorter eight clocks before the port
+    assert 4 * (t0 + 7 - (t0 - 8)) <= 64
+    assert not ports.partner.latch.any()
+
+
+def test_wide_average_is_the_mean_of_four_samples():
+    from mtp_model.protect import ProtectConfig
+
+    clocks = 1024
+    rng = np.random.default_rng(11)
+    rows = rng.integers(-20000, 20000, size=(clocks, 8))
+    window = 4
+    p = rows.astype(np.float64) ** 2
+    sample_power = p[:, 0::2] + p[:, 1::2]
+    means = np.floor(sample_power.reshape(-1, 1 << window, 4).mean(axis=(1, 2))).astype(np.int64)
+    threshold = int(np.median(means))
+    valid = np.ones(clocks, dtype=bool)
+    pair = wide.PairResult(rows[:, :4], rows[:, 4:], valid, valid, valid.copy(), None, None, None)
+    config = ProtectConfig(protect_enable=True, avg_window_log2=window, avg_threshold=threshold,
+                           peak_threshold=2 ** 32 - 1)
+    ports = protect_run(pair, clocks, lead_protect=Schedule.fixed(config))
+    ends = np.arange((1 << window) - 1, clocks, 1 << window)
+    assert np.array_equal(np.flatnonzero(ports.lead.average_event), ends[means > threshold])
+    first_end = ends[means > threshold][0]
+    assert ports.lead.bits[first_end + 2, 2] and not ports.lead.bits[first_end + 1].any()
+    assert first_index(ports.lead_ramp == 0) == first_end + 8
+
+
+def test_wide_clocks_silence_the_partner_stage_and_normal_clocks_keep_it():
+    """The partner's own pin latches only in its normal clocks, and its PA pins follow."""
+    from mtp_model.protect import ProtectConfig
+
+    clocks = 600
+    wide_rows = np.zeros(clocks, dtype=bool)
+    wide_rows[300:] = True
+    pair = constant_pair_result(clocks, 100, wide_rows)
+    partner_pin = np.zeros(clocks, dtype=bool)
+    partner_pin[350:] = True
+    ports = protect_run(pair, clocks, partner_pin=partner_pin,
+                        partner_protect=Schedule.fixed(ProtectConfig(ramp_step=64)))
+    assert not ports.partner.latch.any()
+    assert ports.partner_ramp[299] == 16384 and not ports.partner_ramp[300:].any()
+    assert ports.partner_pa_en[:300].all() and not ports.partner_pa_en[300:].any()
+    assert np.array_equal(ports.partner_pairs[300:], ports.lead.pairs[300:, 4:])
+
+    early = np.zeros(clocks, dtype=bool)
+    early[100:] = True
+    ports = protect_run(pair, clocks, partner_pin=early)
+    assert ports.partner.latch[102:300].all() and ports.partner.latch[300:].all()
+    assert np.flatnonzero(ports.partner.irq).tolist() == [102]
+    assert ports.partner_pa_en[107] and not ports.partner_pa_en[108:].any()
+    assert ports.partner_pairs[300:].any()

@@ -8,9 +8,9 @@ from . import fixed
 from .transmit import LATENCY
 
 UNITY = 16384
-FALL_STEP = 1024
-LATCH_TO_RAMP = 4
-AVERAGE_DELAY = 3
+FALL_STEP = 4096
+LATCH_TO_RAMP = 3
+AVERAGE_DELAY = 1
 CAUSES = ("pin", "peak", "average")
 PIN, PEAK, AVERAGE = range(3)
 
@@ -53,21 +53,27 @@ def apply_ramp(y1, ramp):
     return fixed.rnd(np.asarray(y1, dtype=np.int64) * np.asarray(ramp, dtype=np.int64)[:, None], 14)
 
 
-def run_protect(y1, enabled, settings, pin_edge=None, clear=None):
-    """Ramp, detectors and latch of one chain over clocks 0..T-1.
+def run_protect(y1, enabled, settings, pin_edge=None, clear=None, wide=None, quiet=None):
+    """Ramp, detectors and latch of one chain, or of a wide chain, over clocks 0..T-1.
 
-    y1: (T, 4) pairs (i0, q0, i1, q1) at the DAC port before the ramp, zero where disabled.
+    y1: (T, 4) pairs (i0, q0, i1, q1) at the DAC port before the ramp, zero where disabled,
+    or (T, 8) with the partner's pair of a wide chain in columns 4 to 7. wide[t]: the lead is
+    wide in clock t, so the partner's samples count in the detectors (all clear if omitted).
     enabled: chain enable of the pair at the DAC port. settings: a dict of per-clock arrays
     ramp_step, protect_enable, avg_window_log2, avg_threshold and peak_threshold, each of the
     pair at the DAC port. pin_edge[s]: pin level at the rising edge that starts clock s.
-    clear[t]: clear pulse at the output stage. The peak cause of clock t looks at clock t + 1,
-    so the last clock is only exact if the caller passes one clock more than it checks.
+    clear[t]: clear pulse at the output stage. quiet[t]: every cause of clock t is held at
+    zero, as in the partner of a pair that is wide in clock t.
     """
     y1 = np.asarray(y1, dtype=np.int64)
     clocks = len(y1)
     enabled = np.asarray(enabled, dtype=bool)
     pin_edge = np.zeros(clocks, dtype=bool) if pin_edge is None else np.asarray(pin_edge, dtype=bool)
     clear = np.zeros(clocks, dtype=bool) if clear is None else np.asarray(clear, dtype=bool)
+    wide = np.zeros(clocks, dtype=bool) if wide is None else np.asarray(wide, dtype=bool)
+    quiet = np.zeros(clocks, dtype=bool) if quiet is None else np.asarray(quiet, dtype=bool)
+    if wide.any() and y1.shape[1] != 8:
+        raise ValueError("a wide clock needs the partner's pair in columns 4 to 7")
     step = np.asarray(settings["ramp_step"], dtype=np.int64)
     protect = np.asarray(settings["protect_enable"], dtype=bool)
     window = np.asarray(settings["avg_window_log2"], dtype=np.int64)
@@ -75,16 +81,19 @@ def run_protect(y1, enabled, settings, pin_edge=None, clear=None):
     peak_threshold = np.asarray(settings["peak_threshold"], dtype=np.int64)
 
     # Detectors
-    p = np.stack([power(y1[:, 0], y1[:, 1]), power(y1[:, 2], y1[:, 3])], axis=1)
+    p = np.stack([power(y1[:, 2 * s], y1[:, 2 * s + 1]) for s in range(y1.shape[1] // 2)], axis=1)
+    if p.shape[1] == 4:
+        p[~wide, 2:] = 0
     peak_event = protect & np.any(p > peak_threshold[:, None], axis=1)
     average_event = np.zeros(clocks, dtype=bool)
-    pair_power = p.sum(axis=1)
+    clock_power = p.sum(axis=1)
     block_sum = 0
     for t in range(clocks):
-        block_sum += int(pair_power[t])
+        block_sum += int(clock_power[t])
         length = 1 << int(window[t])
         if t % length == length - 1:
-            average_event[t] = bool(protect[t]) and (block_sum >> (int(window[t]) + 1)) > int(average_threshold[t])
+            shift = int(window[t]) + (2 if wide[t] else 1)
+            average_event[t] = bool(protect[t]) and (block_sum >> shift) > int(average_threshold[t])
             block_sum = 0
 
     # Causes of each clock
@@ -93,8 +102,9 @@ def run_protect(y1, enabled, settings, pin_edge=None, clear=None):
     # The synchronizer flops are still in reset at the edge that starts clock 0.
     synchronized[0] = False
     cause[1:, PIN] = synchronized[:-1]
-    cause[:-1, PEAK] = peak_event[1:]
+    cause[:, PEAK] = peak_event
     cause[AVERAGE_DELAY:, AVERAGE] = average_event[:-AVERAGE_DELAY]
+    cause[quiet] = False
 
     # Latch and interrupt
     bits = np.zeros((clocks, 3), dtype=bool)
@@ -165,3 +175,79 @@ def at_clocks(chain, protect_schedule, clocks, latency=LATENCY):
         reset_value = int(getattr(ProtectConfig(), name))
         settings[name] = np.concatenate([np.full(clocks - pairs, reset_value, dtype=np.int64), values])
     return y1, enabled, settings
+
+
+# Pair of chains with a wide bit
+
+@dataclass
+class PairPorts:
+    """DAC and PA pins of both chains of a pair per clock, with each chain's own stage."""
+
+    lead: ProtectResult
+    partner: ProtectResult
+    wide: np.ndarray
+    lead_pairs: np.ndarray
+    partner_pairs: np.ndarray
+    lead_valid: np.ndarray
+    partner_valid: np.ndarray
+    lead_ramp: np.ndarray
+    partner_ramp: np.ndarray
+    lead_pa_en: np.ndarray
+    partner_pa_en: np.ndarray
+
+
+def _settings_at_clocks(protect_schedule, clocks, latency):
+    pairs = max(clocks - latency, 0)
+    per_pair = settings_per_pair(protect_schedule, pairs)
+    settings = {}
+    for name, values in per_pair.items():
+        reset_value = int(getattr(ProtectConfig(), name))
+        settings[name] = np.concatenate([np.full(clocks - pairs, reset_value, dtype=np.int64), values])
+    return settings
+
+
+def run_pair_protect(pair, lead_protect, partner_protect, clocks, lead_pin=None, partner_pin=None, lead_clear=None,
+                     partner_clear=None, latency=LATENCY):
+    """Output stages of both chains of a pair from a wide.PairResult, over clocks 0..clocks-1.
+
+    The lead's stage serves the wide chain in wide clocks and sees all four samples. The
+    partner's stage keeps its own latch and ramp, with every cause held at zero in wide clocks,
+    and in those clocks its port carries the partner samples scaled by the lead's ramp while
+    its PA pins are inactive.
+    """
+    count = len(pair.lead_pairs)
+    if clocks > latency + count:
+        raise ValueError(f"{clocks} clocks need {clocks - latency} rows, the pair result has {count}")
+    rows = max(clocks - latency, 0)
+    wide = np.zeros(clocks, dtype=bool)
+    wide[latency:] = pair.wide[:rows]
+
+    y1 = np.zeros((clocks, 8), dtype=np.int64)
+    y1[latency:, :4] = pair.lead_pairs[:rows]
+    partner_rows = np.zeros((clocks, 4), dtype=np.int64)
+    partner_rows[latency:] = pair.partner_pairs[:rows]
+    y1[wide, 4:] = partner_rows[wide]
+    partner_y1 = np.where(wide[:, None], 0, partner_rows)
+
+    lead_enabled = np.zeros(clocks, dtype=bool)
+    lead_enabled[latency:] = pair.lead_valid[:rows]
+    partner_enabled = np.zeros(clocks, dtype=bool)
+    partner_enabled[latency:] = pair.partner_valid[:rows] & ~pair.wide[:rows]
+
+    lead = run_protect(y1, lead_enabled, _settings_at_clocks(lead_protect, clocks, latency), pin_edge=lead_pin,
+                       clear=lead_clear, wide=wide)
+    partner = run_protect(partner_y1, partner_enabled, _settings_at_clocks(partner_protect, clocks, latency),
+                          pin_edge=partner_pin, clear=partner_clear, quiet=wide)
+    return PairPorts(
+        lead=lead,
+        partner=partner,
+        wide=wide,
+        lead_pairs=lead.pairs[:, :4],
+        partner_pairs=np.where(wide[:, None], lead.pairs[:, 4:], partner.pairs),
+        lead_valid=lead_enabled,
+        partner_valid=np.where(wide, lead_enabled, partner_enabled),
+        lead_ramp=lead.ramp,
+        partner_ramp=np.where(wide, 0, partner.ramp),
+        lead_pa_en=lead.pa_en,
+        partner_pa_en=np.where(wide, False, partner.pa_en),
+    )
