@@ -1,5 +1,6 @@
 """Bit-exact model of the crest-factor reduction of one chain, and a pulse design for tests."""
 
+from collections import deque
 from dataclasses import dataclass, replace
 
 import numpy as np
@@ -17,6 +18,8 @@ MAX_WIN_HALF = 7
 STAGE_DEPTH = 192
 CLIP_DEPTH = 40
 DEPTH = STAGES * STAGE_DEPTH + CLIP_DEPTH
+DECIDE_DELAY = 32
+QUEUE_DEPTH = 16
 COMPOSITE_RATE = 368.64e6
 
 
@@ -30,10 +33,12 @@ class CfrSettings:
     clip_enable: np.ndarray
     clip_threshold: np.ndarray
     pulse_bank: np.ndarray
+    pulse_half: np.ndarray = None  # length L of the selected bank, 127 if omitted
 
     @classmethod
-    def from_schedule(cls, schedule, count):
-        segment = schedule.segment_of_sample(np.arange(count))
+    def from_schedule(cls, schedule, count, ratio=3):
+        """Settings of composite samples 0..count-1, ratio samples per strobe."""
+        segment = schedule.segment_of_strobe(np.arange(count) // ratio)
         field = schedule.field
         return cls(
             stages=field(lambda c: c.cfr.stages, segment),
@@ -42,6 +47,7 @@ class CfrSettings:
             clip_enable=field(lambda c: int(c.cfr.clip_enable), segment).astype(bool),
             clip_threshold=field(lambda c: c.cfr.clip_threshold, segment),
             pulse_bank=field(lambda c: c.cfr.pulse_bank, segment),
+            pulse_half=field(lambda c: c.cfr.pulse_half[c.cfr.pulse_bank], segment),
         )
 
     @classmethod
@@ -55,7 +61,13 @@ class CfrSettings:
             clip_enable=full(config.clip_enable).astype(bool),
             clip_threshold=full(config.clip_threshold),
             pulse_bank=full(config.pulse_bank),
+            pulse_half=full(config.pulse_half[config.pulse_bank]),
         )
+
+    def half(self, count):
+        if self.pulse_half is None:
+            return np.full(count, CENTRE, dtype=np.int64)
+        return np.asarray(self.pulse_half, dtype=np.int64)
 
 
 @dataclass
@@ -127,44 +139,104 @@ def scale(x_i, x_q, threshold):
     return fixed.rnd(x_i * a, 15), fixed.rnd(x_q * a, 15)
 
 
-def allocate(peaks):
-    """Generator of each peak in time order, or -1 when none is free."""
-    # A generator is free for a peak at n when its last pulse ended before n - 127, that is
-    # when its last peak is 255 or more samples earlier.
-    last = np.full(GENERATORS, -(1 << 40), dtype=np.int64)
-    chosen = np.full(len(peaks), -1, dtype=np.int64)
-    for index, n in enumerate(peaks):
-        free = np.flatnonzero(n - last >= TAPS)
-        if len(free):
-            chosen[index] = free[0]
-            last[free[0]] = n
+def row_span(half):
+    """First and last index (i0, i1) a generator steps through for pulse length L."""
+    half = np.asarray(half, dtype=np.int64)
+    first = 8 * ((CENTRE - half) >> 3)
+    last = np.minimum(8 * ((CENTRE + half) >> 3) + 7, TAPS - 1)
+    return first, last
+
+
+def schedule_peaks(decided, due, first, last):
+    """Peak queue and generators of one stage; the generator of each peak, or -1 for a miss.
+
+    Peaks are given in the order they are decided, at most one per clock. decided and due
+    are clocks, first and last the span of samples (or lane clocks) the pulse occupies.
+    """
+    count = len(decided)
+    chosen = np.full(count, -1, dtype=np.int64)
+    busy_until = np.full(GENERATORS, -(1 << 40), dtype=np.int64)
+    queue = deque()
+    index = 0
+    last_leave = None
+    while index < count or queue:
+        clocks = []
+        if index < count:
+            clocks.append(int(decided[index]))
+        if queue:
+            head_due = int(due[queue[0]])
+            clocks.append(head_due if last_leave is None else max(head_due, last_leave + 1))
+        t = min(clocks)
+
+        # Join the tail
+        if index < count and decided[index] == t:
+            head_leaves = bool(queue) and due[queue[0]] <= t
+            if len(queue) < QUEUE_DEPTH or head_leaves:
+                queue.append(index)
+            index += 1
+
+        # Head leaves
+        if queue and due[queue[0]] <= t:
+            peak = queue.popleft()
+            last_leave = t
+            if due[peak] == t:
+                free = np.flatnonzero(busy_until < first[peak])
+                if len(free):
+                    chosen[peak] = free[0]
+                    busy_until[free[0]] = last[peak]
     return chosen
 
 
-def run_stage(x_i, x_q, enabled, threshold, win_half, bank, pulses, version=None):
-    """One stage; pulses is (version, bank, tap, rail) and version gives each sample's entry."""
+def allocate(peaks, half=None):
+    """Generator of each peak at samples in time order, or -1 when it is missed."""
+    peaks = np.asarray(peaks, dtype=np.int64)
+    half = np.full(len(peaks), CENTRE, dtype=np.int64) if half is None else np.asarray(half, dtype=np.int64)
+    first, last = row_span(half)
+    decided = peaks + DECIDE_DELAY
+    return schedule_peaks(decided, decided + first, peaks - CENTRE + first, peaks - CENTRE + last)
+
+
+def played_taps(pulses, version, bank, half):
+    """Taps (peaks, index, rail) of each played pulse, zero outside 127 - L to 127 + L."""
+    taps = pulses[version, bank]
+    index = np.arange(TAPS)[None, :]
+    inside = (index >= CENTRE - half[:, None]) & (index <= CENTRE + half[:, None])
+    return taps * inside[..., None]
+
+
+def accumulate(acc_i, acc_q, c_i, c_q, taps, target, offset):
+    p_i, p_q = taps[..., 0], taps[..., 1]
+    g_i = fixed.rnd(c_i[:, None] * p_i - c_q[:, None] * p_q, 15)
+    g_q = fixed.rnd(c_i[:, None] * p_q + c_q[:, None] * p_i, 15)
+    np.add.at(acc_i, target.reshape(-1) + offset, g_i.reshape(-1))
+    np.add.at(acc_q, target.reshape(-1) + offset, g_q.reshape(-1))
+
+
+def run_stage(x_i, x_q, enabled, threshold, win_half, bank, pulses, version=None, half=None):
+    """One stage; pulses is (version, bank, tap, rail) and version gives each sample's entry.
+
+    half is the pulse length L that applies to each sample (127 if omitted).
+    """
     x_i = np.asarray(x_i, dtype=np.int64)
     x_q = np.asarray(x_q, dtype=np.int64)
     count = len(x_i)
     if version is None:
         version = np.zeros(count, dtype=np.int64)
+    if half is None:
+        half = np.full(count, CENTRE, dtype=np.int64)
     p = x_i * x_i + x_q * x_q
     peaks = np.flatnonzero(find_peaks(p, threshold, win_half, enabled))
-    generator = allocate(peaks)
+    generator = allocate(peaks, half[peaks])
     played = peaks[generator >= 0]
 
     acc_i = np.zeros(count + 2 * TAPS, dtype=np.int64)
     acc_q = np.zeros(count + 2 * TAPS, dtype=np.int64)
     if len(played):
         c_i, c_q = scale(x_i[played], x_q[played], threshold[played])
-        taps = pulses[version[played], bank[played]]  # (peaks, tap, rail)
-        p_i, p_q = taps[..., 0], taps[..., 1]
-        g_i = fixed.rnd(c_i[:, None] * p_i - c_q[:, None] * p_q, 15)
-        g_q = fixed.rnd(c_i[:, None] * p_q + c_q[:, None] * p_i, 15)
+        taps = played_taps(pulses, version[played], bank[played], half[played])
         # Index TAPS in the padded accumulators is sample 0.
-        target = (played[:, None] - CENTRE + np.arange(TAPS)[None, :] + TAPS).reshape(-1)
-        np.add.at(acc_i, target, g_i.reshape(-1))
-        np.add.at(acc_q, target, g_q.reshape(-1))
+        target = played[:, None] - CENTRE + np.arange(TAPS)[None, :]
+        accumulate(acc_i, acc_q, c_i, c_q, taps, target, TAPS)
     y_i, sat_i = fixed.sat16(x_i - acc_i[TAPS : TAPS + count])
     y_q, sat_q = fixed.sat16(x_q - acc_q[TAPS : TAPS + count])
     return StageResult(y_i, y_q, peaks, generator, sat_i | sat_q)
@@ -200,7 +272,7 @@ def run_cfr(s_i, s_q, settings, pulses, version=None):
         enabled = settings.stages > stage
         result = run_stage(
             y_i, y_q, enabled, settings.thresholds[stage], settings.win_half[stage], settings.pulse_bank, pulses,
-            version,
+            version, settings.half(len(y_i)),
         )
         stages.append(result)
         y_i, y_q = result.y_i, result.y_q

@@ -198,16 +198,19 @@ def run_wide_chain(carriers, schedule, lut=None, valid=None, pulses=None):
     """Compute a wide chain from the samples at its lead's carrier ports at strobes 0..K-1.
 
     schedule holds the lead's configurations, which govern both halves. pulses holds the
-    wide pulse banks and is needed only when a CFR stage or the clipper is on.
+    (lead, partner) pulse banks as cfr_wide.wide_banks takes them, and is needed only when a
+    CFR stage or the clipper is on.
     """
     streams, accepted, underflow, s_i, s_q, sum_sat = wide_duc(carriers, schedule, valid)
     count = len(s_i)
 
     cfr_result = None
     if _cfr_used(schedule):
-        from . import cfr_wide
+        from . import cfr, cfr_wide
 
-        settings = cfr_wide.WideCfrSettings.from_schedule(schedule, count)
+        if pulses is None and any(config.enable and config.cfr.stages for config in schedule.configs):
+            raise ValueError("a CFR stage is on, but no pulse banks were given")
+        settings = cfr.CfrSettings.from_schedule(schedule, count, ratio=RATIO)
         cfr_result = cfr_wide.run_cfr_wide(s_i, s_q, settings, pulses)
         c_i, c_q = cfr_result.y_i, cfr_result.y_q
     else:
