@@ -54,6 +54,7 @@ class ChainConfig:
     dpd: DpdConfig = field(default_factory=DpdConfig)
     out_gain: int = UNITY_GAIN
     wide: bool = False
+    adapt_enable: bool = False
 
     def carrier_active(self, index):
         return bool(self.enable and self.carriers[index].enable)
