@@ -263,3 +263,173 @@ def test_wide_clocks_silence_the_partner_stage_and_normal_clocks_keep_it():
     assert np.flatnonzero(ports.partner.irq).tolist() == [102]
     assert ports.partner_pa_en[107] and not ports.partner_pa_en[108:].any()
     assert ports.partner_pairs[300:].any()
+
+
+# Half-band and predistorter across four lanes
+
+def test_wide_halfband_matches_upfirdn():
+    """The wide composite through scipy.signal.upfirdn with the 19 taps, rounded as z[2w] is."""
+    x = stimulus.random_samples(9, STROBES, amplitude=6000)
+    result = wide.run_wide_chain([x, np.zeros(STROBES)], Schedule.fixed(wide_chain()))
+    taps = tables.load()["hb"]
+    for composite, z in ((result.s_i, result.z_i), (result.s_q, result.z_q)):
+        full = np.rint(signal.upfirdn(taps, composite.astype(float), up=2)[: 2 * len(composite)]).astype(np.int64)
+        assert np.array_equal(z[0::2], np.clip((full[0::2] + (1 << 14)) >> 15, -32768, 32767))
+        assert np.array_equal(z[1::2], full[1::2] >> 15)
+
+
+def test_wide_halfband_response_scales_to_400_mhz():
+    """At 1,474.56 Msps the taps pass 200 MHz and reject from 537.28 MHz, the normal figures doubled."""
+    table = tables.load()
+    stated = table["hb_figures"]
+    taps = table["hb"] / 32768
+    freq, response = signal.freqz(taps, worN=1 << 16, fs=FULL_WIDE_RATE_MHZ)
+    magnitude = np.abs(response)
+    edge = 2 * stated["passband_mhz"]
+    band = magnitude[freq <= edge]
+    ripple = 20 * np.log10(band.max() / band.min())
+    rejection = 20 * np.log10(2 / magnitude[freq >= WIDE_RATE_MHZ - edge].max())
+    assert edge == 200.0
+    assert abs(ripple - stated["ripple_db"]) <= 0.00005 + 1e-9
+    assert abs(rejection - stated["rejection_db"]) <= 0.05 + 1e-9
+
+
+def port_view(stream, clocks):
+    """Per clock m: lead s0, lead s1, partner s0, partner s1 of a wide output stream."""
+    return [[int(stream[4 * m + i]) for i in range(4)] for m in range(clocks)]
+
+
+def test_wide_predistorter_reaches_the_samples_of_the_lane_table():
+    """Each of the four outputs of clock m from the samples named in the specification's table.
+
+    The table names samples by half, port sample and clock; this transcription reads them from
+    the port view and so never forms the index v - d.
+    """
+    rng = np.random.default_rng(12)
+    clocks = 600
+    z_i = rng.integers(-20000, 20000, 4 * clocks)
+    z_q = rng.integers(-20000, 20000, 4 * clocks)
+    lut = random_lut(rng, spread=3000)
+    config = DpdConfig(bypass=False, lut_bank=1, branch_en=0xFF, cross_d=(3, 1, 2, 0), cross_e=(1, 3, 0, 2))
+    count = 4 * clocks
+    sample_delay, envelope_delay = config.delays()
+    y_i, y_q, _ = transmit.predistort(
+        z_i, z_q, np.full(count, 1), np.full(count, 0xFF),
+        np.repeat(np.array(sample_delay)[:, None], count, 1), np.repeat(np.array(envelope_delay)[:, None], count, 1),
+        np.zeros(count, dtype=bool), lut)
+
+    lanes_i = port_view(z_i, clocks)
+    lanes_q = port_view(z_q, clocks)
+    # (port sample, clock offset) of z[v], z[v - 1], z[v - 2], z[v - 3] for output i
+    reach = {
+        0: [(0, 0), (3, -1), (2, -1), (1, -1)],
+        1: [(1, 0), (0, 0), (3, -1), (2, -1)],
+        2: [(2, 0), (1, 0), (0, 0), (3, -1)],
+        3: [(3, 0), (2, 0), (1, 0), (0, 0)],
+    }
+
+    def sample(m, i, delay):
+        port, offset = reach[i][delay]
+        clock = m + offset
+        if clock < 0:
+            return 0, 0
+        return lanes_i[clock][port], lanes_q[clock][port]
+
+    for m in range(1, clocks):
+        for i in range(4):
+            total_i = total_q = 0
+            for branch in range(8):
+                x = sample(m, i, sample_delay[branch])
+                e = sample(m, i, envelope_delay[branch])
+                magnitude = min(int(np.floor(np.sqrt(e[0] ** 2 + e[1] ** 2))), 32767)
+                index, fraction = magnitude >> 9, magnitude & 511
+                low = lut[1, branch, index]
+                high = lut[1, branch, min(index + 1, 63)]
+                g_i = int(low[0]) + ((int(high[0] - low[0]) * fraction + 256) >> 9)
+                g_q = int(low[1]) + ((int(high[1] - low[1]) * fraction + 256) >> 9)
+                total_i += (x[0] * g_i - x[1] * g_q + 512) >> 10
+                total_q += (x[0] * g_q + x[1] * g_i + 512) >> 10
+            v = 4 * m + i
+            assert y_i[v] == max(-32768, min(32767, (total_i + 8) >> 4))
+            assert y_q[v] == max(-32768, min(32767, (total_q + 8) >> 4))
+
+
+def test_wide_bank_applies_per_clock():
+    """A commit switching the LUT bank changes all four samples from clock 3 k0 on."""
+    rng = np.random.default_rng(13)
+    x = rng.integers(-6000, 6000, STROBES) + 1j * rng.integers(-6000, 6000, STROBES)
+    lut = random_lut(rng, spread=3000)
+    first = wide_chain(dpd=DpdConfig(bypass=False, lut_bank=0, branch_en=0xFF))
+    second = wide_chain(dpd=DpdConfig(bypass=False, lut_bank=1, branch_en=0xFF))
+    k0 = 700
+    mixed = wide.run_wide_chain([x, np.zeros(STROBES)], Schedule([(0, first), (k0, second)]), lut=lut).rows
+    bank0 = wide.run_wide_chain([x, np.zeros(STROBES)], Schedule.fixed(first), lut=lut).rows
+    bank1 = wide.run_wide_chain([x, np.zeros(STROBES)], Schedule.fixed(second), lut=lut).rows
+    assert np.array_equal(mixed[:3 * k0], bank0[:3 * k0])
+    assert np.array_equal(mixed[3 * k0:], bank1[3 * k0:])
+
+
+# A pair across mode changes
+
+def test_pair_mode_change_splices_the_two_modes():
+    """Normal chains, both disabled, the wide bit, then the wide chain; each span matches its own model."""
+    rng = np.random.default_rng(14)
+    strobes = 1500
+    carriers = [stimulus.random_samples(seed, strobes, amplitude=5000) for seed in (21, 22, 23, 24)]
+    lead_normal = ChainConfig(enable=True, carriers=(CarrierConfig(True, 3, stimulus.fcw_for(30e6)),
+                                                     CarrierConfig(True, 1, stimulus.fcw_for(-60e6))))
+    partner_normal = ChainConfig(enable=True, carriers=(CarrierConfig(True, 2, stimulus.fcw_for(-20e6)),
+                                                        CarrierConfig()))
+    lead_wide = wide_chain(CarrierConfig(True, 3, fcw_wide(-150e6)), CarrierConfig(True, 3, fcw_wide(150e6)),
+                           out_gain=12000)
+    a, b, c = 300, 533, 766
+    lead_schedule = Schedule([(0, lead_normal), (a, ChainConfig()), (b, ChainConfig(wide=True)), (c, lead_wide)])
+    partner_schedule = Schedule([(0, partner_normal), (a, ChainConfig()), (b, ChainConfig(wide=True)),
+                                 (c, ChainConfig(wide=True))])
+    pair = wide.run_pair(carriers[0:2], carriers[2:4], lead_schedule, partner_schedule)
+
+    alone_lead = run_chain(carriers[0:2], Schedule([(0, lead_normal), (a, ChainConfig())]))
+    alone_partner = run_chain(carriers[2:4], Schedule([(0, partner_normal), (a, ChainConfig())]))
+    alone_wide = wide.run_wide_chain(carriers[0:2], Schedule([(0, ChainConfig(wide=True)), (c, lead_wide)]))
+    rows = 3 * strobes
+    assert np.array_equal(pair.lead_pairs[:3 * b], alone_lead.pairs[:3 * b])
+    assert np.array_equal(pair.partner_pairs[:3 * b], alone_partner.pairs[:3 * b])
+    assert np.array_equal(pair.lead_pairs[3 * b:], alone_wide.lead_pairs[3 * b:rows])
+    assert np.array_equal(pair.partner_pairs[3 * b:], alone_wide.partner_pairs[3 * b:rows])
+    assert not pair.lead_pairs[3 * a + 20:3 * c].any() and not pair.partner_pairs[3 * a + 20:3 * c].any()
+    assert pair.lead_valid[:3 * a].all() and not pair.lead_valid[3 * a:3 * c].any() and pair.lead_valid[3 * c:].all()
+    assert np.array_equal(pair.partner_valid, pair.lead_valid)
+    assert pair.wide[3 * b:].all() and not pair.wide[:3 * b].any()
+    # The wide span has carrier power on both ports
+    assert np.abs(pair.partner_pairs[3 * c + 100:]).max() > 1000
+
+
+def test_partner_ports_ignored_in_wide_mode():
+    strobes = 600
+    lead = [stimulus.random_samples(31, strobes), stimulus.random_samples(32, strobes)]
+    config = wide_chain(CarrierConfig(True, 3, fcw_wide(-100e6)), CarrierConfig(True, 3, fcw_wide(100e6)))
+    partner_config = replace_enable(config)
+    schedule = Schedule.fixed(config)
+    first = wide.run_pair(lead, [np.zeros(strobes)] * 2, schedule, Schedule.fixed(partner_config))
+    other = wide.run_pair(lead, [stimulus.random_samples(33, strobes)] * 2, schedule, Schedule.fixed(partner_config))
+    assert np.array_equal(first.lead_pairs, other.lead_pairs)
+    assert np.array_equal(first.partner_pairs, other.partner_pairs)
+    assert first.partner.accepted.sum() == 0
+
+
+def replace_enable(config):
+    from dataclasses import replace
+
+    return replace(config, enable=True, carriers=(CarrierConfig(True, 0, 0), CarrierConfig(True, 0, 0)))
+
+
+def test_wide_events_count_both_lanes_once():
+    strobes = 400
+    loud = np.full(strobes, 30000 + 30000j)
+    valid = [np.ones(strobes, dtype=bool), np.ones(strobes, dtype=bool)]
+    valid[1][100:110] = False
+    config = wide_chain(CarrierConfig(True, 3, 0), CarrierConfig(True, 3, fcw_wide(50e6)))
+    result = wide.run_wide_chain([loud, loud], Schedule.fixed(config), valid=valid)
+    events = result.events()
+    assert events["underflow"] == [0, 10]
+    assert events["sum_sat"] == int(result.sum_sat.sum()) and result.sum_sat[1::2].any()
