@@ -39,7 +39,8 @@ event               counted per
 
 The transmit model's ``run_chain`` leaves the CFR out, which is exact for the tests that keep
 every stage and the clipper off. Tests with the CFR on use ``cfr.run_chain_cfr``, which runs
-the CFR model of the section CFR tests in the same place in the chain.
+the CFR model of the section CFR tests in the same place in the chain. A wide pair has its own
+entry points, described in the section 400 MHz mode model.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -689,15 +690,15 @@ test                                          check
 ``test_unity_ramp_passes_y1_exactly``         R = 16384 gives y = y1 on random full-range pairs
 ``test_ramp_rounding_of_negative_samples``    round half up on both signs and at the rail limits
 ``test_specification_example``                ramp step 256 reaches unity in 64 clocks, a peak
-                                              in clock 1000 gives R(1004) = 15360, R(1019) = 0
-                                              and ``pa_en`` low from 1019
+                                              in clock 1000 gives R(1004) = 12288, R(1007) = 0
+                                              and ``pa_en`` low from 1007
 ``test_timing_table_and_bound``               first reduced and first zero R for the peak,
-                                              average and pin causes, each within 32 clocks
+                                              average and pin causes, in 15, 16 and 9 clocks
 ``test_pin_cause_*``                          pin cause without ``protect_enable``, and the
                                               reset edge of the synchronizer
 ``test_fault_is_sticky_*``                    latch held after the pin falls, a clear with the
                                               pin high relatches and raises the interrupt again,
-                                              ramp up four clocks after the latch clears
+                                              ramp up three clocks after the latch clears
 ``test_clear_*``                              a clear while the detector trips relatches, and a
                                               clear in a quiet clock releases the latch until
                                               the next cause
@@ -788,7 +789,9 @@ sample 0 after reset, the CFR settings of every sample (``CfrSettings``, built f
 ``Schedule`` so that a commit applies from sample 3 * k0) and both pulse banks as integer taps.
 It returns the output samples, the peaks of each stage with the generator each one got (-1 for
 a miss), and the clip events. The power, peak qualifier, scale and clipper work on whole
-arrays, and only the generator allocation loops, over the peaks. When a bank is rewritten
+arrays, and only the peak queue and the generator allocation loop, from one event (a peak
+decided or the head of the queue due) to the next. The pulse length L of each sample's bank
+comes with the settings, and a stage plays the indices 127 - L to 127 + L of the pulse. When a bank is rewritten
 during a run, the caller passes one pair of banks per version and the version that applies to
 each sample.
 
@@ -800,8 +803,9 @@ steps. The top-level CFR tests model their chains this way.
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A generator whose last peak was at sample n' is free for a peak at n when n - n' >= 255,
-  which is its pulse ending before sample n - 127.
+* With L = 127 a generator whose last peak was at sample n' is free for a peak at n when
+  n - n' >= 255, which is its pulse ending before sample n - 127. With a shorter pulse it is
+  free when its last occupied sample is below n - 127 + i0, as the queue rule states.
 * A disabled stage qualifies no peak, so it raises no miss event.
 * A peak near sample 0 plays only the taps that land on sample 0 or later.
 * A peak reads the bank contents written before the commit that applies to its sample. The
@@ -869,6 +873,33 @@ test                                                check
 ``test_chain_with_cfr_reduces_peaks``               three stages lower the largest magnitude
 ``test_rewritten_bank_applies_from_its_version``    bank versions apply by sample
 ==================================================  ================================================
+
+``dv/model/test_cfr_queue_model.py`` checks the pulse length, the peak queue and the wide stage
+against a third transcription that steps the queue one clock at a time, as the specification
+words it, and plays each index on its lane and clock from the tap placement table.
+
+===================================================  ===============================================
+test                                                 check
+===================================================  ===============================================
+``test_normal_stage_matches_queue_transcription``    three seeds of dense bursts with thresholds,
+                                                     windows, lengths and banks changing mid-run,
+                                                     with misses from late peaks and a full queue
+``test_pulse_length_example``                        L = 40 gives i0 = 80, i1 = 167 and taps on
+                                                     samples 960 to 1040 for a peak at 1000
+``test_shorter_pulses_free_generators_sooner``       nine close peaks: the ninth misses with 255
+                                                     taps and two generators serve all with L = 15
+``test_full_queue_drops_the_new_peak``               40 peaks in a row with L = 0: 16 queued, 24
+                                                     dropped
+``test_wide_stage_matches_lane_transcription``       three seeds on two lanes, outputs, peaks and
+                                                     misses
+``test_wide_pulse_placement_against_direct_``        an isolated peak on either lane, L of 127, 60
+``convolution``                                      and 3, against x - round(c * U[u], 15) placed
+                                                     by one convolution with the 509-tap pulse
+``test_wide_lane_pick_and_tie``                      the larger of two candidates, lane 0 on a tie
+``test_wide_generator_pair_held_one_clock_``         a lane-1 peak holds its pair one lane clock
+``more_for_lane_one``                                longer
+``test_split_wide_pulse_layout``                     even taps to the lead, odd taps to the partner
+===================================================  ===============================================
 
 Unit testbench
 ~~~~~~~~~~~~~~
@@ -956,6 +987,115 @@ These are not tested: the ``chain`` field of a row write, a row write held only 
 configuration still in flight rather than by a playing pulse, and a reset in the middle of the
 stream in the model testbench ``dv/units/cfr_tb``. A reset mid-stream is tested on one stage
 (``dv/units/cfr_stage``) and on the depth and markers of ``mtp_cfr`` (``dv/units/cfr``).
+
+400 MHz mode model
+------------------
+
+A wide pair is modelled from the samples at the lead's carrier ports and the lead's
+configurations, which govern both halves. ``ChainConfig`` carries the pair's ``wide`` bit (set
+in the lead's entries) and ``CfrConfig`` the pulse length of each bank (``pulse_half``).
+``wide.run_wide_chain`` computes the wide composite s[w] for w = 6k + p, the wide CFR on it, the
+half-band output and the predistorter on the 1,474.56 Msps stream v, and the output gain. Its
+result gives the lead's DAC port of clock m as samples 4m and 4m + 1 (``lead_pairs``) and the
+partner's as 4m + 2 and 4m + 3 (``partner_pairs``), so row m of both is at the DAC port in clock
+c0 + 688 + m, as pair n is in normal mode. Settings apply per clock, from strobe m // 3.
+
+The wide DUC reads the four 108-tap sets from the Constant tables document and runs the
+interpolation of the transmit model with six phases. The NCO accumulates fcw per wide sample,
+which is the lead's and the partner's accumulators of the 400 MHz mode chapter taken together.
+The wide CFR (``cfr_wide``) takes the two halves' banks as software loads them, the lead's
+with the even taps of the wide pulse and the partner's with the odd ones, and
+``cfr_wide.split_wide_pulse`` does the split. The half-band filter and the predistorter are the
+normal-mode functions run on the wide streams.
+
+``wide.run_pair`` gives both DAC ports of a pair over a run in which the lead's ``wide`` bit
+changes. It runs both chains in normal mode with their wide entries disabled and the wide
+chain with its normal entries disabled, and takes each clock from the mode of its strobe. This
+is exact because a mode change is accepted only while both chains are disabled, and every
+history is zero by the time the other mode starts (Configuration unit, section Why no sample
+of the new mode meets the old one).
+
+``protect.run_pair_protect`` runs both output stages of a pair clock by clock. In wide clocks
+the lead's stage sees all four samples and its ramp scales both ports, while the partner's
+stage has its causes held at zero and drives its PA pins inactive. ``commit_rules`` models the
+commit and import checks of the configuration unit on whole structs: the mode change with its
+causes, the effective slices, the bank invalidation of an accepted change, the partner's LUT
+validity following the lead, and the refusals of imports and job requests for a wide partner.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* When different chains fail reasons 2 and 3 of a commit, the model reports the lowest failing
+  chain, with reason 2 if that chain fails both.
+* The example of the configuration unit names BANK_VALID bits 0, 1, 8 and 9 after its pulse and
+  LUT imports. With bit 2 * chain + bank the rules give bits 0, 2, 8 and 10, and the model test
+  checks those.
+* The same example leaves ``adapt.enable`` of chain 0 set when it disables the chains, which
+  refuses its later LUT import with reason 2. The model test clears ``adapt.enable`` with the
+  disable.
+
+Model tests
+~~~~~~~~~~~
+
+``dv/model/test_wide_model.py`` and ``dv/model/test_commit_rules_model.py`` hold the checks of the
+400 MHz mode. The filter, spur and half-band checks compute their figures with SciPy from the
+taps or from the model output, independently of the model's own arithmetic.
+
+==================================================  ================================================
+test                                                check
+==================================================  ================================================
+``test_wide_duc_matches_convolution``               fcw = 0, every class, against ``numpy.convolve``
+                                                    of the input upsampled by six
+``test_wide_duc_image_rejection_and_ripple``        ``scipy.signal.freqz`` of each set: at least
+                                                    60 dB from 122.88 MHz less the edge, at most
+                                                    0.1 dB ripple, and the stated figures
+``test_wide_duc_image_rejection_in_the_model_``     a tone at the class 3 edge and its images at
+``output``                                          122.88 MHz steps in the model's output
+``test_wide_nco_*``                                 the phases of the +150 MHz example, the restart
+                                                    at a commit, and spurs of at most -80 dBc from
+                                                    ``scipy.signal.periodogram``, through the DUC
+                                                    and of the NCO phasor alone
+``test_wide_and_normal_commit_at_the_same_row``     a commit at k0 changes DAC row 3 * k0 on in both
+                                                    modes, so both keep the latency of 688 clocks
+``test_wide_halfband_*``                            the wide stream against ``scipy.signal.upfirdn``,
+                                                    and the response at 1,474.56 Msps
+``test_wide_predistorter_reaches_the_``             every output of a clock from the port samples
+``samples_of_the_lane_table``                       named in the specification's lane table
+``test_wide_bank_applies_per_clock``                a bank switch at k0 changes all four samples
+``test_pair_mode_change_splices_the_two_modes``     normal, disabled and wide spans of a pair each
+                                                    equal their own model
+``test_partner_ports_ignored_in_wide_mode``         the partner's carrier ports change nothing
+``test_wide_events_count_both_lanes_once``          underflow on the lead, saturation on both lanes
+``test_wide_pin_fault_example``                     the pin example: R of 12288, 8192 and 4096, and
+                                                    zero on all four samples from clock 2008
+``test_wide_peak_on_any_of_four_samples``           a peak on each of the four samples, zero output
+                                                    within 60 samples
+``test_wide_average_is_the_mean_of_four_samples``   block events against a NumPy mean over four
+                                                    samples a clock
+``test_wide_clocks_silence_the_partner_*``          the partner's pin and latch in wide clocks
+``test_entering_wide_mode_follows_the_examples``    the configuration unit's example, step by step
+``test_leaving_wide_mode_*``                        the partner's own enable blocks the way back
+``test_mode_change_causes_per_chain``               each cause on each chain of the pair
+``test_partner_of_a_wide_pair_follows_the_lead``    job requests, imports and LUT validity of the
+                                                    partner
+==================================================  ================================================
+
+The wide DUC image rejection, passband ripple and NCO spur figures measured by these tests:
+
+=============  ==========  ===============  =============
+set            ripple, dB  rejection, dB    stated, dB
+=============  ==========  ===============  =============
+wide class 0   0.0000      88.67            88.7
+wide class 1   0.0008      90.36            90.4
+wide class 2   0.0003      89.18            89.2
+wide class 3   0.0389      71.53            71.5
+=============  ==========  ===============  =============
+
+With constant carriers at about -150 and +150 MHz, the largest spur of the wide composite is
+-100.9 dBc, outside the images at multiples of 122.88 MHz from each carrier, which reach
+-83.5 dBc. The NCO phasor alone, at three words, has its largest spur between -100.8 and
+-101.3 dBc. ``make test`` runs these checks, and the figures were read from the same
+computations.
 
 Closed-loop adaptation tests
 ----------------------------

@@ -76,7 +76,8 @@ def test_wide_duc_image_rejection_in_the_model_output():
     x = stimulus.tone(count, cycles, amplitude=12000)
     result = wide.run_wide_chain([x, np.zeros(count)], Schedule.fixed(wide_chain()))
     out = (result.s_i + 1j * result.s_q)[6 * 64:]
-    freq, power = signal.periodogram(out, fs=WIDE_RATE_MHZ, window="blackmanharris", return_onesided=False)
+    freq, power = signal.periodogram(out, fs=WIDE_RATE_MHZ, window="blackmanharris", detrend=False,
+                                     return_onesided=False)
     carrier = power[np.abs(freq - 49.0) < 0.5].max()
     images = [power[np.abs(freq - (49.0 + shift)) < 0.5].max() for shift in (-122.88, 122.88, -245.76, 245.76)]
     assert 10 * np.log10(max(images) / carrier) <= -60.0
@@ -110,15 +111,23 @@ def test_wide_nco_restarts_at_the_commit_that_activates():
 
 
 def test_wide_nco_spurs():
-    """Constant carriers at about +150 and -150 MHz; the largest spur from SciPy's periodogram."""
+    """Constant carriers at about +150 and -150 MHz, spurs from SciPy's periodogram.
+
+    A constant input leaves the interpolator's images at multiples of 122.88 MHz from each
+    carrier, which image rejection bounds (60 dB). Everything else is held to -80 dBc.
+    """
     count = 4096
     fcws = [0x3415D3A1, 0xCBEA5F17]
-    carriers = [CarrierConfig(True, 3, fcw, UNITY_GAIN // 2) for fcw in fcws]
-    level = np.full(count, 12000 + 0j)
+    # Unity gain, because a gain of one half rounds every odd sample up and leaves a DC term
+    # near -78 dBc that has nothing to do with the NCO.
+    carriers = [CarrierConfig(True, 3, fcw, UNITY_GAIN) for fcw in fcws]
+    level = np.full(count, 8000 + 0j)
     result = wide.run_wide_chain([level, level], Schedule.fixed(wide_chain(*carriers)))
     samples = (result.s_i + 1j * result.s_q)[6 * 64:6 * 64 + 16384]
-    freq, power = signal.periodogram(samples, fs=WIDE_RATE_MHZ, window="blackmanharris", return_onesided=False)
+    freq, power = signal.periodogram(samples, fs=WIDE_RATE_MHZ, window="blackmanharris", detrend=False,
+                                     return_onesided=False)
     keep = np.ones(len(freq), dtype=bool)
+    images = np.zeros(len(freq), dtype=bool)
     tones = []
     for fcw in fcws:
         signed = fcw - (1 << 32) if fcw & (1 << 31) else fcw
@@ -126,8 +135,26 @@ def test_wide_nco_spurs():
         lobe = np.abs(freq - centre) < 0.5
         tones.append(power[lobe].max())
         keep &= ~lobe
-    worst = 10 * np.log10(power[keep].max() / min(tones))
+        for step in range(-5, 6):
+            if step:
+                distance = (freq - centre - 122.88 * step + WIDE_RATE_MHZ / 2) % WIDE_RATE_MHZ - WIDE_RATE_MHZ / 2
+                images |= np.abs(distance) < 0.5
+    reference = min(tones)
+    assert 10 * np.log10(power[images & keep].max() / reference) <= -60.0
+    worst = 10 * np.log10(power[keep & ~images].max() / reference)
     assert worst <= -80.0, worst
+
+
+@pytest.mark.parametrize("fcw", [0x3415D3A1, 0xCBEA5F17, 0x0B3A1D27])
+def test_wide_nco_alone_spurs(fcw):
+    """The phasor of the wide phases, without filter or mixer rounding."""
+    phase = transmit.nco_phase(np.full(16384, fcw), np.zeros(16384, dtype=bool))
+    cos, sin = transmit.nco_cos_sin(phase)
+    freq, power = signal.periodogram(cos + 1j * sin, fs=WIDE_RATE_MHZ, window="blackmanharris", detrend=False,
+                                     return_onesided=False)
+    signed = fcw - (1 << 32) if fcw & (1 << 31) else fcw
+    lobe = np.abs(freq - signed / 2**32 * WIDE_RATE_MHZ) < 0.5
+    assert 10 * np.log10(power[~lobe].max() / power[lobe].max()) <= -80.0
 
 
 def test_wide_and_normal_commit_at_the_same_row():
