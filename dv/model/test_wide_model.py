@@ -460,3 +460,27 @@ def test_wide_events_count_both_lanes_once():
     events = result.events()
     assert events["underflow"] == [0, 10]
     assert events["sum_sat"] == int(result.sum_sat.sum()) and result.sum_sat[1::2].any()
+
+
+def test_average_block_across_a_mode_change():
+    """A block that spans the change sums the partner only in wide clocks and shifts by the end clock's mode."""
+    from mtp_model.protect import run_protect
+
+    clocks = 256
+    window = 7
+    rng = np.random.default_rng(15)
+    rows = rng.integers(-9000, 9000, size=(clocks, 8))
+    mode = np.zeros(clocks, dtype=bool)
+    mode[200:] = True
+    p = rows.astype(np.int64) ** 2
+    power = p[:, 0::2] + p[:, 1::2]
+    block = slice(128, 256)
+    total = int(power[block, :2].sum() + power[block, 2:][mode[block]].sum())
+    mean = total >> (window + 2)
+    settings = {"ramp_step": np.zeros(clocks), "protect_enable": np.ones(clocks), "avg_window_log2": np.full(clocks, window),
+                "avg_threshold": np.full(clocks, mean - 1), "peak_threshold": np.full(clocks, 2 ** 32 - 1)}
+    result = run_protect(rows, np.ones(clocks, dtype=bool), settings, wide=mode)
+    assert result.average_event[255]
+    settings["avg_threshold"] = np.full(clocks, mean)
+    result = run_protect(rows, np.ones(clocks, dtype=bool), settings, wide=mode)
+    assert not result.average_event[255]
