@@ -200,12 +200,12 @@ def reference_wide_stage(x, threshold, win_half, length, bank, lead, partner):
     power = [i * i + q * q for i, q in x]
     decisions = {}
     for m in range(count // 2):
-        candidates = [w for w in (2 * m, 2 * m + 1) if is_peak(power, w, threshold[m], win_half[m])]
+        # A win_half of 0 acts as 1 in wide mode.
+        candidates = [w for w in (2 * m, 2 * m + 1) if is_peak(power, w, threshold[m], max(win_half[m], 1))]
         if not candidates:
             continue
+        assert len(candidates) == 1
         w = candidates[0]
-        if len(candidates) == 2 and power[2 * m + 1] > power[2 * m]:
-            w = 2 * m + 1
         lane = w - 2 * m
         first, last = span(length[m])
         decisions[m + 32] = {"w": w, "m": m, "due": m + 32 + first, "first": m - 127 + first,
@@ -296,7 +296,8 @@ def test_wide_pulse_placement_against_direct_convolution(length, peak):
     assert touched[0] >= peak - 2 * length and touched[-1] <= peak + 2 * length
 
 
-def test_wide_lane_pick_and_tie():
+def test_wide_window_of_zero_acts_as_one():
+    """Two samples of one clock above the threshold: the larger is the peak, lane 0 on a tie."""
     count = 400
     x_i = np.zeros(count, dtype=np.int64)
     x_q = np.zeros(count, dtype=np.int64)
@@ -307,7 +308,13 @@ def test_wide_lane_pick_and_tie():
     banks = np.zeros((1, 2, 255, 2), dtype=np.int64)
     result = cfr_wide.run_stage_wide(x_i, x_q, np.ones(count, dtype=bool), np.full(count, 10000), zeros, zeros,
                                      np.full(count, 127), banks, banks)
-    assert result.peaks.tolist() == [101, 200, 300]
+    assert result.peaks.tolist() == [101, 200, 300] and result.misses == 0
+    # Three rising samples over two clocks: with a window of one only the last is a peak,
+    # where a window of 0 in normal mode would take all three.
+    x_i[150:153] = [12000, 13000, 14000]
+    result = cfr_wide.run_stage_wide(x_i, x_q, np.ones(count, dtype=bool), np.full(count, 10000), zeros, zeros,
+                                     np.full(count, 127), banks, banks)
+    assert result.peaks.tolist() == [101, 152, 200, 300]
 
 
 def test_wide_generator_pair_held_one_clock_more_for_lane_one():

@@ -47,16 +47,12 @@ def wide_banks(pulses):
     return pulse_array(pulses[0])[None], pulse_array(pulses[1])[None]
 
 
-def pick_lane(candidate, p):
-    """At most one peak per clock: the larger power, lane 0 on equal power."""
-    lanes = candidate.reshape(-1, 2)
-    power = p.reshape(-1, 2)
-    take_one = lanes[:, 1] & (~lanes[:, 0] | (power[:, 1] > power[:, 0]))
-    take_zero = lanes[:, 0] & ~take_one
-    peaks = np.zeros_like(lanes)
-    peaks[:, 0] = take_zero
-    peaks[:, 1] = take_one
-    return np.flatnonzero(peaks.reshape(-1))
+def find_wide_peaks(p, threshold, win_half, enabled):
+    """Peaks of the wide stream; a win_half of 0 acts as 1, so a clock has at most one."""
+    peaks = np.flatnonzero(find_peaks(p, threshold, np.maximum(win_half, 1), enabled))
+    if np.any(np.diff(peaks // 2) == 0):
+        raise AssertionError("two peaks in one clock")
+    return peaks
 
 
 def run_stage_wide(x_i, x_q, enabled, threshold, win_half, bank, half, lead, partner, version=None):
@@ -69,7 +65,7 @@ def run_stage_wide(x_i, x_q, enabled, threshold, win_half, bank, half, lead, par
     if version is None:
         version = np.zeros(count, dtype=np.int64)
     p = x_i * x_i + x_q * x_q
-    peaks = pick_lane(find_peaks(p, threshold, win_half, enabled), p)
+    peaks = find_wide_peaks(p, threshold, win_half, enabled)
     clock = peaks // 2
     lane = peaks % 2
     length = half[peaks]
