@@ -805,7 +805,9 @@ Readings of the specification
 
 * With L = 127 a generator whose last peak was at sample n' is free for a peak at n when
   n - n' >= 255, which is its pulse ending before sample n - 127. With a shorter pulse it is
-  free when its last occupied sample is below n - 127 + i0, as the queue rule states.
+  free when its last occupied sample is below n - 127 + i0 and its last peak was due at least
+  23 clocks earlier. The second condition comes from the wide section, which calls it the
+  normal-mode rule, and the model applies it in both modes.
 * A disabled stage qualifies no peak, so it raises no miss event.
 * A peak near sample 0 plays only the taps that land on sample 0 or later.
 * A peak reads the bank contents written before the commit that applies to its sample. The
@@ -889,7 +891,11 @@ test                                                 check
 ``test_shorter_pulses_free_generators_sooner``       nine close peaks: the ninth misses with 255
                                                      taps and two generators serve all with L = 15
 ``test_full_queue_drops_the_new_peak``               40 peaks in a row with L = 0: 16 queued, 24
-                                                     dropped
+                                                     dropped, and eight of the queued ones missed
+``test_row_lead_keeps_a_generator_23_clocks``        one-row pulses 8 samples apart rotate over three
+                                                     generators, because a generator takes its next
+                                                     peak 23 clocks after its last one at the
+                                                     earliest
 ``test_wide_stage_matches_lane_transcription``       three seeds on two lanes, outputs, peaks and
                                                      misses
 ``test_wide_pulse_placement_against_direct_``        an isolated peak on either lane, L of 127, 60

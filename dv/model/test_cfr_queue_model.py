@@ -36,6 +36,7 @@ def queue_clocks(decisions, horizon):
     """
     queue = []
     busy = [None] * 8
+    busy_due = [None] * 8
     misses = []
     for t in range(horizon):
         leaving = bool(queue) and queue[0]["due"] <= t
@@ -51,12 +52,13 @@ def queue_clocks(decisions, horizon):
             if head["due"] < t:
                 misses.append(t)
                 continue
-            free = [g for g in range(8) if busy[g] is None or busy[g] < head["first"]]
+            free = [g for g in range(8) if busy[g] is None or (busy[g] < head["first"] and busy_due[g] + 23 <= t)]
             if not free:
                 misses.append(t)
                 continue
             head["generator"] = free[0]
             busy[free[0]] = head["last"]
+            busy_due[free[0]] = t
     return misses
 
 
@@ -186,10 +188,23 @@ def test_full_queue_drops_the_new_peak():
     pulses = np.zeros((1, 2, 255, 2), dtype=np.int64)
     result = cfr.run_stage(x_i, x_q, np.ones(count, dtype=bool), np.full(count, 10000), np.zeros(count, dtype=int),
                            np.zeros(count, dtype=int), pulses, half=np.zeros(count, dtype=int))
-    # Forty peaks, one per clock; sixteen are queued, the other 24 find the queue full, and
-    # the queued ones each occupy one row so eight generators serve them as they come due.
+    # Forty peaks, one per clock; sixteen are queued and the other 24 find the queue full.
+    # The queued ones come due one per clock, and a generator takes a new peak only 23 clocks
+    # after its last one, so eight are served and eight miss.
     assert len(result.peaks) == 40
-    assert (result.generator[:16] >= 0).all() and (result.generator[16:] < 0).all()
+    assert result.generator[:8].tolist() == list(range(8)) and (result.generator[8:] < 0).all()
+
+
+def test_row_lead_keeps_a_generator_23_clocks():
+    """One-row pulses 8 samples apart do not overlap, but each generator waits 23 clocks."""
+    count = 600
+    x_i = np.zeros(count, dtype=np.int64)
+    x_i[100 + 8 * np.arange(12)] = 20000
+    x_q = np.zeros(count, dtype=np.int64)
+    pulses = np.zeros((1, 2, 255, 2), dtype=np.int64)
+    result = cfr.run_stage(x_i, x_q, np.ones(count, dtype=bool), np.full(count, 10000), np.zeros(count, dtype=int),
+                           np.zeros(count, dtype=int), pulses, half=np.zeros(count, dtype=int))
+    assert result.generator.tolist() == [0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 2]
 
 
 # Wide stage, two lanes per clock
@@ -318,16 +333,16 @@ def test_wide_window_of_zero_acts_as_one():
 
 
 def test_wide_generator_pair_held_one_clock_more_for_lane_one():
-    """With L = 7 a lane-0 peak occupies 16 lane clocks and a lane-1 peak 17."""
+    """With L = 15 a lane-0 peak occupies 32 lane clocks and a lane-1 peak 33."""
     count = 800
     zeros = np.zeros(count, dtype=int)
     banks = np.zeros((1, 2, 255, 2), dtype=np.int64)
     for lane, expected in ((0, [0] * 9), (1, [0] + [1, 0] * 4)):
         x_i = np.zeros(count, dtype=np.int64)
-        # Peaks on clocks 16 apart: a lane-0 pulse ends before the next starts.
-        x_i[2 * (100 + 16 * np.arange(9)) + lane] = 20000
+        # Peaks on clocks 32 apart: a lane-0 pulse ends before the next starts.
+        x_i[2 * (100 + 32 * np.arange(9)) + lane] = 20000
         result = cfr_wide.run_stage_wide(x_i, zeros.astype(np.int64), np.ones(count, dtype=bool),
-                                         np.full(count, 10000), zeros, zeros, np.full(count, 7), banks, banks)
+                                         np.full(count, 10000), zeros, zeros, np.full(count, 15), banks, banks)
         assert result.generator.tolist() == expected, lane
 
 

@@ -20,6 +20,7 @@ CLIP_DEPTH = 40
 DEPTH = STAGES * STAGE_DEPTH + CLIP_DEPTH
 DECIDE_DELAY = 32
 QUEUE_DEPTH = 16
+ROW_LEAD = 23
 COMPOSITE_RATE = 368.64e6
 
 
@@ -156,6 +157,7 @@ def schedule_peaks(decided, due, first, last):
     count = len(decided)
     chosen = np.full(count, -1, dtype=np.int64)
     busy_until = np.full(GENERATORS, -(1 << 40), dtype=np.int64)
+    last_due = np.full(GENERATORS, -(1 << 40), dtype=np.int64)
     queue = deque()
     index = 0
     last_leave = None
@@ -180,10 +182,13 @@ def schedule_peaks(decided, due, first, last):
             peak = queue.popleft()
             last_leave = t
             if due[peak] == t:
-                free = np.flatnonzero(busy_until < first[peak])
+                # A generator also needs its row lead free, so its last peak must be due
+                # ROW_LEAD clocks before this one, even when the pulses do not overlap.
+                free = np.flatnonzero((busy_until < first[peak]) & (t - last_due >= ROW_LEAD))
                 if len(free):
                     chosen[peak] = free[0]
                     busy_until[free[0]] = last[peak]
+                    last_due[free[0]] = t
     return chosen
 
 
