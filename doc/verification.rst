@@ -901,6 +901,8 @@ test                                                 check
 ``test_wide_pulse_placement_against_direct_``        an isolated peak on either lane, L of 127, 60
 ``convolution``                                      and 3, against x - round(c * U[u], 15) placed
                                                      by one convolution with the 509-tap pulse
+``test_overlapping_wide_pulses_against_direct_``     eight overlapping pulses on both lanes against
+``convolution``                                      the sum of their placed 509-tap copies
 ``test_wide_window_of_zero_acts_as_one``             a ``win_half`` of 0 takes the larger sample of a
                                                      clock, lane 0 on a tie, and one of a rising run
 ``test_wide_generator_pair_held_one_clock_``         a lane-1 peak holds its pair one lane clock

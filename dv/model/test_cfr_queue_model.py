@@ -352,3 +352,34 @@ def test_split_wide_pulse_layout():
     assert len(lead) == 255 and len(partner) == 255
     assert lead[127] == pulse[254] and partner[126] == pulse[253] and partner[127] == pulse[255]
     assert partner[254] == 0 and lead[254] == pulse[508]
+
+
+def test_overlapping_wide_pulses_against_direct_convolution():
+    """Eight peaks on both lanes whose pulses overlap, against the sum of their 509-tap copies."""
+    rng = np.random.default_rng(44)
+    pulse = cfr_wide.design_wide_pulse([(-150e6, 98e6, 1.0), (150e6, 98e6, 1.0)], half=127)
+    lead, partner = (np.stack([banks.real, banks.imag], -1).astype(np.int64)[None]
+                     for banks in cfr_wide.wide_bank_pair(pulse))
+    count = 4000
+    x_i = rng.integers(-300, 300, count).astype(np.int64)
+    x_q = rng.integers(-300, 300, count).astype(np.int64)
+    peaks = 1000 + 37 * np.arange(8) + rng.integers(0, 2, 8)
+    x_i[peaks] = rng.integers(15000, 22000, 8)
+    x_q[peaks] = rng.integers(-9000, 9000, 8)
+    threshold = 10000
+    result = cfr_wide.run_stage_wide(
+        x_i, x_q, np.ones(count, dtype=bool), np.full(count, threshold), np.full(count, 7), np.zeros(count, dtype=int),
+        np.full(count, 127), lead, partner)
+    assert result.peaks.tolist() == peaks.tolist() and result.misses == 0
+    assert set(result.lanes.tolist()) == {0, 1}
+
+    expected_i = x_i.copy()
+    expected_q = x_q.copy()
+    u_i = pulse.real.astype(np.int64)
+    u_q = pulse.imag.astype(np.int64)
+    for w in peaks:
+        c_i, c_q = scale_of((int(x_i[w]), int(x_q[w])), threshold)
+        expected_i[w - 254:w + 255] -= (c_i * u_i - c_q * u_q + (1 << 14)) >> 15
+        expected_q[w - 254:w + 255] -= (c_i * u_q + c_q * u_i + (1 << 14)) >> 15
+    assert np.array_equal(result.y_i, np.clip(expected_i, -32768, 32767))
+    assert np.array_equal(result.y_q, np.clip(expected_q, -32768, 32767))
