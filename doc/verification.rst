@@ -1026,7 +1026,8 @@ of the new mode meets the old one).
 
 ``protect.run_pair_protect`` runs both output stages of a pair clock by clock. In wide clocks
 the lead's stage sees all four samples and its ramp scales both ports, while the partner's
-stage has its causes held at zero and drives its PA pins inactive. ``commit_rules`` models the
+stage takes the lead's fields, keeps summing its own two samples, has its causes held at zero
+and drives its PA pins inactive. The block sum is a Python integer, so it never wraps. ``commit_rules`` models the
 commit and import checks of the configuration unit on whole structs: the mode change with its
 causes, the effective slices, the bank invalidation of an accepted change, the partner's LUT
 validity following the lead, and the refusals of imports and job requests for a wide partner.
@@ -1082,6 +1083,10 @@ test                                                check
 ``test_wide_average_is_the_mean_of_four_samples``   block events against a NumPy mean over four
                                                     samples a clock
 ``test_wide_clocks_silence_the_partner_*``          the partner's pin and latch in wide clocks
+``test_average_block_across_a_mode_change``         a block that spans the change sums the partner
+                                                    in wide clocks only
+``test_partner_block_sum_runs_on_*``                the partner's own detector keeps summing under
+                                                    the lead's fields while wide
 ``test_entering_wide_mode_follows_the_examples``    the configuration unit's example, step by step
 ``test_leaving_wide_mode_*``                        the partner's own enable blocks the way back
 ``test_mode_change_causes_per_chain``               each cause on each chain of the pair

@@ -484,3 +484,34 @@ def test_average_block_across_a_mode_change():
     settings["avg_threshold"] = np.full(clocks, mean)
     result = run_protect(rows, np.ones(clocks, dtype=bool), settings, wide=mode)
     assert not result.average_event[255]
+
+
+def test_partner_block_sum_runs_on_across_leaving_wide_mode():
+    """The partner's detectors sum its own two samples in wide clocks too, under the lead's fields.
+
+    The lead's window of 64 clocks ends partner blocks at 63, 127 and 191 while the pair is
+    wide, and the partner's own window of 256 then ends the next block at 255, holding 64 clocks
+    of which eight are wide.
+    """
+    from mtp_model.protect import ProtectConfig
+
+    clocks = 600
+    rng = np.random.default_rng(16)
+    lead = rng.integers(-9000, 9000, size=(clocks, 4))
+    partner = rng.integers(-9000, 9000, size=(clocks, 4))
+    mode = np.zeros(clocks, dtype=bool)
+    mode[:200] = True
+    valid = np.ones(clocks, dtype=bool)
+    pair = wide.PairResult(lead, partner, valid, valid.copy(), mode, None, None, None)
+    p = partner.astype(np.int64) ** 2
+    power = p[:, 0::2] + p[:, 1::2]
+    block = int(power[192:256].sum()) >> 9
+    own = ProtectConfig(protect_enable=True, avg_window_log2=8, avg_threshold=block - 1, peak_threshold=2 ** 32 - 1)
+    lead_fields = ProtectConfig(protect_enable=True, avg_window_log2=6, avg_threshold=0, peak_threshold=2 ** 32 - 1)
+    ports = protect_run(pair, clocks, lead_protect=Schedule.fixed(lead_fields), partner_protect=Schedule.fixed(own))
+    assert np.flatnonzero(ports.partner.average_event[:256]).tolist() == [63, 127, 191, 255]
+    assert ports.partner.bits[257, 2] and not ports.partner.latch[:257].any()
+
+    higher = ProtectConfig(protect_enable=True, avg_window_log2=8, avg_threshold=block, peak_threshold=2 ** 32 - 1)
+    ports = protect_run(pair, clocks, lead_protect=Schedule.fixed(lead_fields), partner_protect=Schedule.fixed(higher))
+    assert not ports.partner.average_event[255]

@@ -213,7 +213,8 @@ def run_pair_protect(pair, lead_protect, partner_protect, clocks, lead_pin=None,
     The lead's stage serves the wide chain in wide clocks and sees all four samples. The
     partner's stage keeps its own latch and ramp, with every cause held at zero in wide clocks,
     and in those clocks its port carries the partner samples scaled by the lead's ramp while
-    its PA pins are inactive.
+    its PA pins are inactive. lead_protect and partner_protect are each chain's own fields by
+    commit, and the partner takes the lead's in wide clocks.
     """
     count = len(pair.lead_pairs)
     if clocks > latency + count:
@@ -227,17 +228,21 @@ def run_pair_protect(pair, lead_protect, partner_protect, clocks, lead_pin=None,
     partner_rows = np.zeros((clocks, 4), dtype=np.int64)
     partner_rows[latency:] = pair.partner_pairs[:rows]
     y1[wide, 4:] = partner_rows[wide]
-    partner_y1 = np.where(wide[:, None], 0, partner_rows)
 
     lead_enabled = np.zeros(clocks, dtype=bool)
     lead_enabled[latency:] = pair.lead_valid[:rows]
     partner_enabled = np.zeros(clocks, dtype=bool)
     partner_enabled[latency:] = pair.partner_valid[:rows] & ~pair.wide[:rows]
 
-    lead = run_protect(y1, lead_enabled, _settings_at_clocks(lead_protect, clocks, latency), pin_edge=lead_pin,
-                       clear=lead_clear, wide=wide)
-    partner = run_protect(partner_y1, partner_enabled, _settings_at_clocks(partner_protect, clocks, latency),
-                          pin_edge=partner_pin, clear=partner_clear, quiet=wide)
+    lead_settings = _settings_at_clocks(lead_protect, clocks, latency)
+    lead = run_protect(y1, lead_enabled, lead_settings, pin_edge=lead_pin, clear=lead_clear, wide=wide)
+
+    # A wide partner loads the lead's slice, and its detectors run on its own two samples
+    # with their events dropped, so its block sum carries on across a change of mode.
+    own = _settings_at_clocks(partner_protect, clocks, latency)
+    partner_settings = {name: np.where(wide, lead_settings[name], own[name]) for name in own}
+    partner = run_protect(partner_rows, partner_enabled, partner_settings, pin_edge=partner_pin, clear=partner_clear,
+                          quiet=wide)
     return PairPorts(
         lead=lead,
         partner=partner,
