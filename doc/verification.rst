@@ -1029,20 +1029,15 @@ the lead's stage sees all four samples and its ramp scales both ports, while the
 stage takes the lead's fields, keeps summing its own two samples, has its causes held at zero
 and drives its PA pins inactive. The block sum is a Python integer, so it never wraps. ``commit_rules`` models the
 commit and import checks of the configuration unit on whole structs: the mode change with its
-causes, the effective slices, the bank invalidation of an accepted change, the partner's LUT
-validity following the lead, and the refusals of imports and job requests for a wide partner.
+causes, the refusal of adaptation on a wide lead, the effective slices, the bank invalidation
+of an accepted change, the partner's LUT validity following the lead, a wide pulse bank that
+needs both halves imported, and the refusals of imports and job requests for a wide partner.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * When different chains fail reasons 2 and 3 of a commit, the model reports the lowest failing
   chain, with reason 2 if that chain fails both.
-* The example of the configuration unit names BANK_VALID bits 0, 1, 8 and 9 after its pulse and
-  LUT imports. With bit 2 * chain + bank the rules give bits 0, 2, 8 and 10, and the model test
-  checks those.
-* The same example leaves ``adapt.enable`` of chain 0 set when it disables the chains, which
-  refuses its later LUT import with reason 2. The model test clears ``adapt.enable`` with the
-  disable.
 
 Model tests
 ~~~~~~~~~~~
@@ -1092,6 +1087,10 @@ test                                                check
 ``test_mode_change_causes_per_chain``               each cause on each chain of the pair
 ``test_partner_of_a_wide_pair_follows_the_lead``    job requests, imports and LUT validity of the
                                                     partner
+``test_wide_lead_may_not_adapt``                    reason 5 on the lead's own ``adapt.enable``,
+                                                    never on the partner's
+``test_wide_pulse_bank_needs_both_halves_``         the example of one half imported: bank 0 stays
+``imported``                                        out of use until the other half is imported
 ==================================================  ================================================
 
 The wide DUC image rejection, passband ripple and NCO spur figures measured by these tests:

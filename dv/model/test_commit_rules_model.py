@@ -61,23 +61,26 @@ def test_entering_wide_mode_follows_the_examples():
     assert (outcome.reason, outcome.chain) == (Reason.MODE_CHANGE, 0)
     assert outcome.mode_cause == ModeCause.ENABLE | ModeCause.JOB | ModeCause.TRIAL
 
-    # 2. Disable both, no mode change. The example leaves adapt.enable alone, but a set
-    # adapt.enable refuses the LUT import of step 4 (REASON 2), so we clear it here.
-    off = tuple(replace(config, adapt_enable=False) for config in disabled(state.committed, 0, 1))
-    assert check_import(replace(state, committed=disabled(state.committed, 0, 1), live=(ChainLive(),) * 4),
-                        Target.LUT, 0, 1).reason == ImportReason.BANK_SELECTED
+    # 2. Disable both, no mode change
+    off = disabled(state.committed, 0, 1)
     state, outcome = accept(state, off)
     assert outcome.reason == Reason.ACCEPTED and outcome.mode_cause == ModeCause.NONE
     state = take_marker(state)
 
-    # 3. The trial is still there, then gone
+    # 3. With adapt.enable still set on the lead the change is refused with REASON 5 once
+    # nothing is live, and with the trial there REASON 4 comes first.
+    idle = replace(state, live=(ChainLive(),) * 4)
+    outcome = check_commit(idle, with_wide(off, 0, True))
+    assert (outcome.reason, outcome.chain, outcome.mode_cause) == (Reason.WIDE_ADAPT, 0, ModeCause.NONE)
+    assert check_commit(state, with_wide(off, 0, True)).reason == Reason.MODE_CHANGE
+    off = tuple(replace(config, adapt_enable=False) for config in off)
     outcome = check_commit(state, with_wide(off, 0, True))
     assert (outcome.reason, outcome.chain, outcome.mode_cause) == (Reason.MODE_CHANGE, 0,
                                                                     ModeCause.JOB | ModeCause.TRIAL)
     state = replace(state, live=(ChainLive(),) * 4)
     state, outcome = accept(state, with_wide(off, 0, True))
     assert outcome.accepted and outcome.changed_pairs == (0,)
-    assert bank_valid_word(state) == 0
+    assert bank_valid_word(state) & 0x0F0F == 0
 
     # Between the commit and its marker, LUT and coefficient imports to the pair are refused
     assert check_import(state, Target.LUT, 0, 0).reason == ImportReason.WIDE_PARTNER
@@ -170,3 +173,45 @@ def test_partner_of_a_wide_pair_follows_the_lead():
     assert done.lut_valid[0][1] and done.lut_valid[1][1]
     failed = import_done(started, error=True)
     assert not failed.lut_valid[0][1] and not failed.lut_valid[1][1]
+
+
+def test_wide_lead_may_not_adapt():
+    lead = replace(ChainConfig(), wide=True)
+    state = BlockState((lead, replace(ChainConfig(), wide=True), ChainConfig(), ChainConfig()))
+    snapshot = (replace(lead, adapt_enable=True),) + state.committed[1:]
+    outcome = check_commit(state, snapshot)
+    assert (outcome.reason, outcome.chain) == (Reason.WIDE_ADAPT, 0)
+    # The partner's own adapt.enable is never used, and chain 2 is in normal mode
+    snapshot = (lead, replace(ChainConfig(), wide=True, adapt_enable=True), replace(ChainConfig(), adapt_enable=True),
+                ChainConfig())
+    assert check_commit(state, snapshot).accepted
+    # The lowest wide pair names its lead
+    both = BlockState(with_wide(with_wide((ChainConfig(),) * 4, 0, True), 1, True))
+    snapshot = tuple(replace(config, adapt_enable=index in (0, 2)) for index, config in enumerate(both.committed))
+    assert (check_commit(both, snapshot).reason, check_commit(both, snapshot).chain) == (Reason.WIDE_ADAPT, 0)
+
+
+def test_wide_pulse_bank_needs_both_halves_imported():
+    """The example of the configuration unit: the partner's import alone leaves bank 0 unusable."""
+    lead = replace(LIVE, wide=True, dpd=DpdConfig(), cfr=CfrConfig(stages=1, pulse_bank=1))
+    committed = (lead, replace(ChainConfig(), wide=True), ChainConfig(), ChainConfig())
+    state = BlockState(committed)
+    state.pulse_valid[:2] = True
+    select_bank0 = (replace(lead, cfr=CfrConfig(stages=1, pulse_bank=0)),) + committed[1:]
+    assert check_commit(state, select_bank0).accepted
+
+    state = start_import(state, Target.PULSE, 1, 0)
+    assert bank_valid_word(state) & 0xF == 0b1010
+    state = import_done(state)
+    assert bank_valid_word(state) & 0xF == 0b1110
+    outcome = check_commit(state, select_bank0)
+    assert (outcome.reason, outcome.chain) == (Reason.PULSE_BANK, 0)
+    state = import_done(start_import(state, Target.PULSE, 0, 0))
+    assert bank_valid_word(state) & 0xF == 0b1111
+    assert check_commit(state, select_bank0).accepted
+
+    # In normal mode each half keeps its own validity
+    normal = BlockState(tuple(replace(config, wide=False) for config in committed))
+    normal.pulse_valid[:2] = True
+    normal = start_import(normal, Target.PULSE, 1, 1)
+    assert bank_valid_word(normal) & 0xF == 0b0111

@@ -12,6 +12,7 @@ class Reason(IntEnum):
     PULSE_BANK = 2
     LUT_BANK = 3
     MODE_CHANGE = 4
+    WIDE_ADAPT = 5
 
 
 class ImportReason(IntEnum):
@@ -172,6 +173,10 @@ def check_commit(state, snapshot):
             if causes:
                 return Outcome(False, Reason.MODE_CHANGE, chain, causes)
 
+    for pair in state.pairs():
+        if pair_wide(snapshot, pair) and snapshot[2 * pair].adapt_enable:
+            return Outcome(False, Reason.WIDE_ADAPT, 2 * pair)
+
     for chain in range(state.chains):
         pulse, lut = bank_failures(state, snapshot, chain)
         if pulse:
@@ -258,6 +263,12 @@ def start_import(state, target, chain, bank=0):
     state = replace(state, busy_import=Import(Target(int(target)), chain, bank), pulse_valid=state.pulse_valid.copy(),
                     lut_valid=state.lut_valid.copy())
     if target == Target.PULSE:
+        # Both halves of a wide pulse bank must come from one pulse, so an import into one
+        # half of a bank valid in both takes the other half out too.
+        if chain < 2 * (state.chains // 2) and wide_for_imports(state, chain // 2):
+            other = chain ^ 1
+            if state.pulse_valid[chain][bank] and state.pulse_valid[other][bank]:
+                state.pulse_valid[other][bank] = False
         state.pulse_valid[chain][bank] = False
     elif target == Target.LUT:
         for each in _lut_followers(state, chain):
