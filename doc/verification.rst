@@ -1082,6 +1082,9 @@ test                                                check
                                                     in wide clocks only
 ``test_partner_block_sum_runs_on_*``                the partner's own detector keeps summing under
                                                     the lead's fields while wide
+``test_full_scale_blocks_latch_both_*``             W = 15 full-scale blocks: a wide sum of exactly
+                                                    2^48, and both halves latch in the clock after
+                                                    the first normal one
 ``test_entering_wide_mode_follows_the_examples``    the configuration unit's example, step by step
 ``test_leaving_wide_mode_*``                        the partner's own enable blocks the way back
 ``test_mode_change_causes_per_chain``               each cause on each chain of the pair

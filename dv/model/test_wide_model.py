@@ -515,3 +515,25 @@ def test_partner_block_sum_runs_on_across_leaving_wide_mode():
     higher = ProtectConfig(protect_enable=True, avg_window_log2=8, avg_threshold=block, peak_threshold=2 ** 32 - 1)
     ports = protect_run(pair, clocks, lead_protect=Schedule.fixed(lead_fields), partner_protect=Schedule.fixed(higher))
     assert not ports.partner.average_event[255]
+
+
+def test_full_scale_blocks_latch_both_halves_after_leaving_wide_mode():
+    """W = 15: a wide block of full-scale samples sums to exactly 2^48 on the lead, and the
+    partner's own block ends in the last wide clock, so its cause counts in the first normal one."""
+    from mtp_model.protect import ProtectConfig
+
+    start, end = 1 << 15, 1 << 16
+    clocks = end + 8
+    rows = np.zeros((clocks, 4), dtype=np.int64)
+    rows[start:] = -32768
+    mode = np.zeros(clocks, dtype=bool)
+    mode[start:end] = True
+    valid = np.ones(clocks, dtype=bool)
+    pair = wide.PairResult(rows, rows.copy(), valid, valid.copy(), mode, None, None, None)
+    config = ProtectConfig(protect_enable=True, avg_window_log2=15, avg_threshold=2 ** 31 - 1,
+                           peak_threshold=2 ** 32 - 1)
+    ports = protect_run(pair, clocks, lead_protect=Schedule.fixed(config), partner_protect=Schedule.fixed(config))
+    assert ports.lead.power[start:end].sum() == 1 << 48
+    assert ports.lead.average_event[end - 1] and ports.partner.average_event[end - 1]
+    assert first_index(ports.lead.latch) == end + 1
+    assert first_index(ports.partner.latch) == end + 1
