@@ -806,8 +806,7 @@ Readings of the specification
 * With L = 127 a generator whose last peak was at sample n' is free for a peak at n when
   n - n' >= 255, which is its pulse ending before sample n - 127. With a shorter pulse it is
   free when its last occupied sample is below n - 127 + i0 and its last peak was due at least
-  23 clocks earlier. The second condition comes from the wide section, which calls it the
-  normal-mode rule, and the model applies it in both modes.
+  23 clocks earlier.
 * A disabled stage qualifies no peak, so it raises no miss event.
 * A peak near sample 0 plays only the taps that land on sample 0 or later.
 * A peak reads the bank contents written before the commit that applies to its sample. The
