@@ -56,7 +56,7 @@ def test_specification_example():
     result = run_protect(y1, enabled, settings)
     assert result.ramp[99] == 0 and result.ramp[100] == 256
     assert first(result.ramp == UNITY) == 100 + 63
-    assert result.ramp[1003] == UNITY
+    assert result.ramp[1000:1004].tolist() == [UNITY] * 4
     assert result.ramp[1004:1008].tolist() == [12288, 8192, 4096, 0]
     assert first(~result.pa_en, 100) == 1007
     assert not result.ramp[1007:].any() and not result.pa_en[1007:].any()
@@ -87,7 +87,7 @@ def test_timing_table_and_bound():
     peak = run_protect(y1, enabled, {**settings, "peak_threshold": np.full(CLOCKS, 200 ** 2 - 1)})
     assert first(peak.ramp < UNITY) == t0 + 4
     assert first(peak.ramp == 0) == t0 + 7
-    assert t0 + 7 - (t0 - 8) <= 16
+    assert t0 + 7 - (t0 - 8) == 15 <= 16
 
     # Average: block of 16 clocks ending in t0 = 1215
     t0 = 1215
@@ -98,7 +98,7 @@ def test_timing_table_and_bound():
     assert np.flatnonzero(average.average_event).tolist() == [t0]
     assert first(average.ramp < UNITY) == t0 + 5
     assert first(average.ramp == 0) == t0 + 8
-    assert t0 + 8 - (t0 - 8) <= 16
+    assert t0 + 8 - (t0 - 8) == 16 <= 16
 
     # Pin high from the edge that starts clock s, so it changed in clock s - 1
     s = 1300
@@ -107,7 +107,7 @@ def test_timing_table_and_bound():
     fault = run_protect(constant_pairs(10), enabled, flat_settings(), pin_edge=pin)
     assert first(fault.ramp < UNITY) == s + 5
     assert first(fault.ramp == 0) == s + 8
-    assert s + 8 - (s - 1) <= 16
+    assert s + 8 - (s - 1) == 9 <= 16
     assert fault.bits[s + 2].tolist() == [True, False, False] and not fault.latch[s + 1]
 
 
