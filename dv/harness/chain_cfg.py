@@ -3,6 +3,7 @@
 # Most significant field first
 CHAIN_FIELDS = [
     ("enable", 1),
+    ("wide", 1),
     ("carriers", 102),
     ("stages", 2),
     ("stage2_threshold", 16),
@@ -14,6 +15,7 @@ CHAIN_FIELDS = [
     ("clip_enable", 1),
     ("clip_threshold", 16),
     ("pulse_bank", 1),
+    ("pulse_half", 14),
     ("dpd", 26),
     ("out", 101),
     ("adapt", 57),

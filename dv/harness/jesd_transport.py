@@ -121,3 +121,61 @@ def frame_recording(recording, parameters):
     if any(leftover):
         raise ValueError(f"samples left over that fill no frame: {leftover} per converter")
     return LinkCapture(parameters, framer.lane_octets(), framer.frame_cycles(), frames_per_clock)
+
+
+# Wide pairs
+
+@dataclass
+class WideRecording:
+    """DAC clocks of a wide pair, samples 0 to 3 of each clock as (clocks, 4) arrays.
+
+    The lead's port gives samples 0 and 1, the partner's samples 2 and 3.
+    """
+
+    first_cycle: int
+    rst_n: np.ndarray
+    valid: np.ndarray
+    i: np.ndarray
+    q: np.ndarray
+
+    def samples(self, valid_only=True):
+        """Complex wide samples in the order of v, four per clock."""
+        values = self.i + 1j * self.q
+        if valid_only:
+            values = values[self.valid.astype(bool)]
+        return values.reshape(-1)
+
+
+def join_wide(lead, partner):
+    """One WideRecording from the lead's and the partner's recordings of the same clocks."""
+    if lead.first_cycle != partner.first_cycle or len(lead.valid) != len(partner.valid):
+        raise ValueError(
+            f"lead recording starts at cycle {lead.first_cycle} with {len(lead.valid)} clocks, "
+            f"partner at {partner.first_cycle} with {len(partner.valid)}"
+        )
+    differ = np.flatnonzero(lead.valid != partner.valid)
+    if len(differ):
+        raise ValueError(f"dac_valid of the lead and the partner differ in {len(differ)} clocks, "
+                         f"first at cycle {lead.first_cycle + differ[0]}")
+    i = np.stack([lead.i0, lead.i1, partner.i0, partner.i1], axis=1)
+    q = np.stack([lead.q0, lead.q1, partner.q0, partner.q1], axis=1)
+    return WideRecording(lead.first_cycle, lead.rst_n & partner.rst_n, lead.valid, i, q)
+
+
+def wide_link(lanes):
+    """Link parameters of a wide pair: four samples per converter and frame, one frame per clock."""
+    return LinkParameters(lanes=lanes, samples_per_frame=4)
+
+
+def frame_wide_recording(wide, parameters):
+    """As frame_recording, for the four samples of each valid clock of a wide pair."""
+    framer = TransportFramer(parameters)
+    count = len(wide.valid)
+    frames_per_clock = np.zeros(count, dtype=np.int64)
+    for k in range(count):
+        if wide.valid[k] and wide.rst_n[k]:
+            frames_per_clock[k] = framer.push(wide.first_cycle + k, [wide.i[k], wide.q[k]])
+    leftover = [len(queue) for queue in framer.waiting]
+    if any(leftover):
+        raise ValueError(f"samples left over that fill no frame: {leftover} per converter")
+    return LinkCapture(parameters, framer.lane_octets(), framer.frame_cycles(), frames_per_clock)
