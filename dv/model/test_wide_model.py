@@ -1,0 +1,265 @@
+"""Checks of the wide-pair transmit model against the 400 MHz mode specification and SciPy."""
+
+import numpy as np
+import pytest
+from scipy import signal
+
+from mtp_model import UNITY_GAIN, CarrierConfig, ChainConfig, DpdConfig, Schedule, fixed, random_lut, run_chain
+from mtp_model import stimulus, tables, transmit, wide
+
+STROBES = 2000
+WIDE_RATE_MHZ = 737.28
+FULL_WIDE_RATE_MHZ = 1474.56
+
+
+def wide_chain(*carriers, **chain):
+    carriers = carriers or (CarrierConfig(True, 3, 0, UNITY_GAIN),)
+    carriers = tuple(carriers) + (CarrierConfig(),) * (2 - len(carriers))
+    return ChainConfig(enable=True, wide=True, carriers=carriers, **chain)
+
+
+def fcw_wide(offset_hz):
+    return stimulus.fcw_for(offset_hz, rate_hz=WIDE_RATE_MHZ * 1e6)
+
+
+# DUC
+
+@pytest.mark.parametrize("bw_class", [0, 1, 2, 3])
+def test_wide_duc_matches_convolution(bw_class):
+    """fcw = 0 and unity gain: the wide composite is the 108-tap convolution of x upsampled by six."""
+    taps = tables.load()["duc_wide"][bw_class]
+    rng = np.random.default_rng(20 + bw_class)
+    for step, tolerance in ((4, 0), (1, 1)):
+        span = 8000 // step
+        x = step * (rng.integers(-span, span, STROBES) + 1j * rng.integers(-span, span, STROBES))
+        config = wide_chain(CarrierConfig(True, bw_class, 0, UNITY_GAIN))
+        result = wide.run_wide_chain([x, np.zeros(STROBES)], Schedule.fixed(config))
+        assert np.abs(result.u[0][0]).max() <= 16384
+        for rail, model in ((x.real, result.s_i), (x.imag, result.s_q)):
+            upsampled = np.zeros(6 * STROBES, dtype=np.int64)
+            upsampled[0::6] = rail.astype(np.int64)
+            expected = (np.convolve(upsampled, taps)[: 6 * STROBES] + (1 << 14)) >> 15
+            assert np.max(np.abs(model - expected)) <= tolerance
+
+
+def wide_response(taps, edge_mhz, points=1 << 16):
+    """Ripple and image rejection of a wide set from scipy.signal.freqz."""
+    freq, response = signal.freqz(np.asarray(taps, dtype=float), worN=points, fs=WIDE_RATE_MHZ)
+    magnitude = np.abs(response)
+    band = magnitude[freq <= edge_mhz]
+    stop = magnitude[freq >= 122.88 - edge_mhz]
+    ripple = 20 * np.log10(band.max() / band.min())
+    rejection = 20 * np.log10(6 * 32768 / stop.max())
+    return ripple, rejection
+
+
+@pytest.mark.parametrize("bw_class", [0, 1, 2, 3])
+def test_wide_duc_image_rejection_and_ripple(bw_class):
+    table = tables.load()
+    taps = table["duc_wide"][bw_class]
+    stated = table["duc_wide_figures"][bw_class]
+    ripple, rejection = wide_response(taps, stated["passband_mhz"])
+
+    assert np.array_equal(taps, taps[::-1])
+    assert rejection >= 60.0, rejection
+    assert ripple <= 0.1, ripple
+    assert abs(ripple - stated["ripple_db"]) <= 0.0005 + 1e-9
+    assert abs(rejection - stated["rejection_db"]) <= 0.05 + 1e-9
+    for phase in range(6):
+        assert abs(taps[phase::6].sum() - 32768) <= 600
+
+
+def test_wide_duc_image_rejection_in_the_model_output():
+    """A tone at the class 3 passband edge through the model, and its images at 122.88 MHz steps."""
+    count = 8192
+    cycles = 49.0 / 122.88
+    x = stimulus.tone(count, cycles, amplitude=12000)
+    result = wide.run_wide_chain([x, np.zeros(count)], Schedule.fixed(wide_chain()))
+    out = (result.s_i + 1j * result.s_q)[6 * 64:]
+    freq, power = signal.periodogram(out, fs=WIDE_RATE_MHZ, window="blackmanharris", return_onesided=False)
+    carrier = power[np.abs(freq - 49.0) < 0.5].max()
+    images = [power[np.abs(freq - (49.0 + shift)) < 0.5].max() for shift in (-122.88, 122.88, -245.76, 245.76)]
+    assert 10 * np.log10(max(images) / carrier) <= -60.0
+
+
+def test_wide_nco_example():
+    """+150 MHz, fcw 0x34155555: lead phases 0, 0x682AAAAA, ... and partner 0x34155555, ..."""
+    fcw = 0x34155555
+    assert fcw == fcw_wide(150e6)
+    phase = transmit.nco_phase(np.full(12, fcw), np.zeros(12, dtype=bool))
+    assert phase[0::2][:3].tolist() == [0, 0x682AAAAA, 0xD0555554]
+    assert phase[1::2][:3].tolist() == [0x34155555, 0x9C3FFFFF, 0x046AAAA9]
+
+
+def test_wide_nco_restarts_at_the_commit_that_activates():
+    """Phase of wide sample 6 k0 + i is i * fcw from a commit that makes the carrier active."""
+    fcw = fcw_wide(-123e6)
+    k0 = 40
+    on = wide_chain(CarrierConfig(True, 3, fcw, UNITY_GAIN))
+    schedule = Schedule([(0, ChainConfig(wide=True)), (k0, on)])
+    reset = wide.nco_reset_points(schedule, 0, 6 * 200, wide.RATIO)
+    assert np.flatnonzero(reset).tolist() == [6 * k0]
+    x = np.full(200, 1000 + 0j)
+    result = wide.run_wide_chain([x, np.zeros(200)], schedule)
+    phase = transmit.nco_phase(np.full(6 * 200, fcw), reset)
+    cos, sin = transmit.nco_cos_sin(phase)
+    u_i, u_q = result.u[0]
+    expected_i, _ = transmit.mix(u_i, u_q, cos, sin)
+    assert np.array_equal(result.w[0][0][6 * k0:], expected_i[6 * k0:])
+    assert (phase[6 * k0:6 * k0 + 6] == (np.arange(6) * fcw) % (1 << 32)).all()
+
+
+def test_wide_nco_spurs():
+    """Constant carriers at about +150 and -150 MHz; the largest spur from SciPy's periodogram."""
+    count = 4096
+    fcws = [0x3415D3A1, 0xCBEA5F17]
+    carriers = [CarrierConfig(True, 3, fcw, UNITY_GAIN // 2) for fcw in fcws]
+    level = np.full(count, 12000 + 0j)
+    result = wide.run_wide_chain([level, level], Schedule.fixed(wide_chain(*carriers)))
+    samples = (result.s_i + 1j * result.s_q)[6 * 64:6 * 64 + 16384]
+    freq, power = signal.periodogram(samples, fs=WIDE_RATE_MHZ, window="blackmanharris", return_onesided=False)
+    keep = np.ones(len(freq), dtype=bool)
+    tones = []
+    for fcw in fcws:
+        signed = fcw - (1 << 32) if fcw & (1 << 31) else fcw
+        centre = signed / 2**32 * WIDE_RATE_MHZ
+        lobe = np.abs(freq - centre) < 0.5
+        tones.append(power[lobe].max())
+        keep &= ~lobe
+    worst = 10 * np.log10(power[keep].max() / min(tones))
+    assert worst <= -80.0, worst
+
+
+def test_wide_and_normal_commit_at_the_same_row():
+    """A commit at strobe k0 changes DAC row 3 k0 onward in both modes (the same clock at the port)."""
+    rng = np.random.default_rng(7)
+    x = rng.integers(-4000, 4000, STROBES) + 1j * rng.integers(-4000, 4000, STROBES)
+    k0 = 500
+    for config in (ChainConfig(enable=True, carriers=(CarrierConfig(True, 3, 0, UNITY_GAIN), CarrierConfig())),
+                   wide_chain()):
+        schedule = Schedule([(0, config), (k0, replace_gain(config, 8192))])
+        if config.wide:
+            rows = wide.run_wide_chain([x, np.zeros(STROBES)], schedule).rows
+            steady = wide.run_wide_chain([x, np.zeros(STROBES)], Schedule.fixed(config)).rows
+        else:
+            rows = run_chain([x, np.zeros(STROBES)], schedule).pairs
+            steady = run_chain([x, np.zeros(STROBES)], Schedule.fixed(config)).pairs
+        differs = np.flatnonzero(np.any(rows != steady, axis=1))
+        assert differs[0] == 3 * k0
+
+
+def replace_gain(config, gain):
+    from dataclasses import replace
+
+    return replace(config, out_gain=gain)
+
+
+# Output stage of a wide chain
+
+def constant_pair_result(rows, value, wide_rows=None):
+    lead = np.full((rows, 4), value, dtype=np.int64)
+    partner = np.full((rows, 4), value, dtype=np.int64)
+    wide_mask = np.ones(rows, dtype=bool) if wide_rows is None else wide_rows
+    valid = np.ones(rows, dtype=bool)
+    return wide.PairResult(lead, partner, valid, valid.copy(), wide_mask, None, None, None)
+
+
+def protect_run(pair, clocks, **kwargs):
+    from mtp_model.protect import ProtectConfig, run_pair_protect
+
+    lead_protect = kwargs.pop("lead_protect", Schedule.fixed(ProtectConfig()))
+    partner_protect = kwargs.pop("partner_protect", Schedule.fixed(ProtectConfig()))
+    return run_pair_protect(pair, lead_protect, partner_protect, clocks, latency=0, **kwargs)
+
+
+def test_wide_pin_fault_example():
+    """Lead pin high at the edge starting 2000: latch in 2002, R 12288, 8192, 4096, zero from 2008."""
+    clocks = 2100
+    pin = np.zeros(clocks, dtype=bool)
+    pin[2000:] = True
+    partner_pin = np.zeros(clocks, dtype=bool)
+    partner_pin[500:] = True
+    ports = protect_run(constant_pair_result(clocks, 1000), clocks, lead_pin=pin, partner_pin=partner_pin)
+    assert ports.lead.latch[2002] and not ports.lead.latch[2001]
+    assert ports.lead_ramp[2004:2009].tolist() == [16384, 12288, 8192, 4096, 0]
+    assert ports.lead_pairs[2005].tolist() == [750] * 4 and ports.partner_pairs[2005].tolist() == [750] * 4
+    assert ports.partner_pairs[2007].tolist() == [250] * 4
+    assert not ports.lead_pairs[2008:].any() and not ports.partner_pairs[2008:].any()
+    assert first_index(~ports.lead_pa_en) == 2008
+    assert not ports.partner.latch.any()
+    assert not ports.partner_pa_en.any() and not ports.partner_ramp.any()
+    assert ports.partner_valid.all() and ports.lead_valid.all()
+
+
+def first_index(mask):
+    hits = np.flatnonzero(mask)
+    return int(hits[0]) if len(hits) else None
+
+
+@pytest.mark.parametrize("column", [0, 2, 4, 6])
+def test_wide_peak_on_any_of_four_samples(column):
+    from mtp_model.protect import ProtectConfig
+
+    clocks = 400
+    pair = constant_pair_result(clocks, 10)
+    t0 = 300
+    rows = np.concatenate([pair.lead_pairs, pair.partner_pairs], axis=1)
+    rows[t0, column] = 5000
+    pair = wide.PairResult(rows[:, :4], rows[:, 4:], pair.lead_valid, pair.partner_valid, pair.wide, None, None, None)
+    config = ProtectConfig(protect_enable=True, peak_threshold=4999 ** 2, avg_threshold=2 ** 32 - 1)
+    ports = protect_run(pair, clocks, lead_protect=Schedule.fixed(config), partner_protect=Schedule.fixed(config))
+    assert np.flatnonzero(ports.lead.peak_event).tolist() == [t0]
+    assert ports.lead.bits[t0 + 1].tolist() == [False, True, False]
+    assert first_index(ports.lead_ramp == 0) == t0 + 7
+    # 64 samples from the pair leaving the predistorter eight clocks before the port
+    assert 4 * (t0 + 7 - (t0 - 8)) <= 64
+    assert not ports.partner.latch.any()
+
+
+def test_wide_average_is_the_mean_of_four_samples():
+    from mtp_model.protect import ProtectConfig
+
+    clocks = 1024
+    rng = np.random.default_rng(11)
+    rows = rng.integers(-20000, 20000, size=(clocks, 8))
+    window = 4
+    p = rows.astype(np.float64) ** 2
+    sample_power = p[:, 0::2] + p[:, 1::2]
+    means = np.floor(sample_power.reshape(-1, 1 << window, 4).mean(axis=(1, 2))).astype(np.int64)
+    threshold = int(np.median(means))
+    valid = np.ones(clocks, dtype=bool)
+    pair = wide.PairResult(rows[:, :4], rows[:, 4:], valid, valid, valid.copy(), None, None, None)
+    config = ProtectConfig(protect_enable=True, avg_window_log2=window, avg_threshold=threshold,
+                           peak_threshold=2 ** 32 - 1)
+    ports = protect_run(pair, clocks, lead_protect=Schedule.fixed(config))
+    ends = np.arange((1 << window) - 1, clocks, 1 << window)
+    assert np.array_equal(np.flatnonzero(ports.lead.average_event), ends[means > threshold])
+    first_end = ends[means > threshold][0]
+    assert ports.lead.bits[first_end + 2, 2] and not ports.lead.bits[first_end + 1].any()
+    assert first_index(ports.lead_ramp == 0) == first_end + 8
+
+
+def test_wide_clocks_silence_the_partner_stage_and_normal_clocks_keep_it():
+    """The partner's own pin latches only in its normal clocks, and its PA pins follow."""
+    from mtp_model.protect import ProtectConfig
+
+    clocks = 600
+    wide_rows = np.zeros(clocks, dtype=bool)
+    wide_rows[300:] = True
+    pair = constant_pair_result(clocks, 100, wide_rows)
+    partner_pin = np.zeros(clocks, dtype=bool)
+    partner_pin[350:] = True
+    ports = protect_run(pair, clocks, partner_pin=partner_pin,
+                        partner_protect=Schedule.fixed(ProtectConfig(ramp_step=64)))
+    assert not ports.partner.latch.any()
+    assert ports.partner_ramp[299] == 16384 and not ports.partner_ramp[300:].any()
+    assert ports.partner_pa_en[:300].all() and not ports.partner_pa_en[300:].any()
+    assert np.array_equal(ports.partner_pairs[300:], ports.lead.pairs[300:, 4:])
+
+    early = np.zeros(clocks, dtype=bool)
+    early[100:] = True
+    ports = protect_run(pair, clocks, partner_pin=early)
+    assert ports.partner.latch[102:300].all() and ports.partner.latch[300:].all()
+    assert np.flatnonzero(ports.partner.irq).tolist() == [102]
+    assert ports.partner_pa_en[107] and not ports.partner_pa_en[108:].any()
+    assert ports.partner_pairs[300:].any()
