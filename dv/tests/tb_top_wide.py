@@ -427,10 +427,10 @@ async def latency_wide_and_normal(dut):
     strobe0 = bench.dfe.first_accept(flat[0].port) - 3 * segments[0][1]
     expect(strobe0 == CYCLE0, f"strobe 0 at tb_cycle {strobe0}, expected {CYCLE0}")
 
-    wide_schedule = schedule_from(entries[lead])
-    total = k_end + 300
-    wide_model = wide.model_wide(streams[lead], wide_schedule, total)
-    normal_models = {c: model_chain(streams[c], schedule_from(entries[c]), total) for c in (lead, partner)}
+    schedules = [schedule_from(entries[lead]), schedule_from(entries[partner])]
+    ports = wide.model_pair([streams[lead], streams[partner]], schedules, k_end + 300)
+    for chain, port in zip((lead, partner), ports):
+        compare_dac(recordings[chain], port, strobe0, label=f"chain {chain} over every mode")
     bounds = [k for _, k in segments] + [k_end]
     report = []
     for (mode, k0), k1 in zip(segments, bounds[1:]):
@@ -438,18 +438,10 @@ async def latency_wide_and_normal(dut):
             continue
         low, high = 3 * k0, 3 * k1
         expected_first = strobe0 + LATENCY + low
-        if mode == "wide":
-            part = join_wide(window(recordings[lead], strobe0, low, high), window(recordings[partner], strobe0, low, high))
-            wide.compare_wide(part, wide_model.quads, wide_model.valid, strobe0, label=f"wide from strobe {k0}")
-            measured = [wide.best_latency(part, wide_model.quads, strobe0)]
-            firsts = [first_valid_cycle(recordings[c], expected_first - 200) for c in (lead, partner)]
-        else:
-            measured, firsts = [], []
-            for chain in (lead, partner):
-                part = window(recordings[chain], strobe0, low, high)
-                compare_dac(part, normal_models[chain], strobe0, label=f"chain {chain} normal from strobe {k0}")
-                measured.append(measure_latency(part, normal_models[chain], strobe0))
-                firsts.append(first_valid_cycle(recordings[chain], expected_first - 200))
+        measured, firsts = [], []
+        for chain, port in zip((lead, partner), ports):
+            measured.append(measure_latency(window(recordings[chain], strobe0, low, high), port, strobe0))
+            firsts.append(first_valid_cycle(recordings[chain], expected_first - 200))
         report.append((mode, k0, measured, [f - strobe0 - low for f in firsts]))
         expect(all(m == LATENCY for m in measured), f"{mode} from strobe {k0}: measured latency {measured}")
         expect(all(f == expected_first for f in firsts),

@@ -223,9 +223,34 @@ def model_wide(streams, schedule, total_strobes, pulses=None, lut=None):
     pulses holds the two banks as 509-tap wide pulses, or None with the CFR off throughout.
     """
     from dfe_env import chain_inputs
+    from mtp_model.wide import run_wide_chain
 
     carriers, valid = chain_inputs(streams, schedule, total_strobes)
-    raise DfeTestError("the reference model has no wide chain")
+    result = run_wide_chain(carriers, schedule, lut=lut, valid=valid, pulses=pulses)
+    quads = (result.dac_i + 1j * result.dac_q).reshape(-1, SAMPLES_PER_CLOCK)
+    return WideModel(quads, result.dac_valid, result.s_i + 1j * result.s_q, result.c_i + 1j * result.c_q,
+                     result.cfr, result)
+
+
+@dataclass
+class PortModel:
+    """One DAC port of a pair in the form that dfe_env.compare_dac takes."""
+
+    pairs: np.ndarray
+    dac_valid: np.ndarray
+
+
+def model_pair(streams, schedules, total_strobes, luts=(None, None)):
+    """Both DAC ports of pair (lead, partner) across mode changes, as two PortModels."""
+    from dfe_env import chain_inputs
+    from mtp_model.wide import run_pair
+
+    (lead_carriers, lead_valid), (partner_carriers, partner_valid) = [
+        chain_inputs(chain_streams, schedule, total_strobes) for chain_streams, schedule in zip(streams, schedules)]
+    result = run_pair(lead_carriers, partner_carriers, schedules[0], schedules[1], lead_lut=luts[0],
+                      partner_lut=luts[1], lead_valid=lead_valid, partner_valid=partner_valid)
+    return (PortModel(result.lead_pairs, result.lead_valid), PortModel(result.partner_pairs, result.partner_valid),
+            result)
 
 
 
