@@ -530,6 +530,9 @@ async def wide_image_rejection_and_nco_spurs(dut):
 
     stated = tables.load()
     expect(duc_rejection >= DUC_IMAGE_LIMIT_DB, f"DUC image rejection {duc_rejection:.1f} dB below 60 dB")
+    class3 = stated["duc_wide_figures"][3]["rejection_db"]
+    expect(duc_rejection >= class3 - ROUNDING_DB,
+           f"DUC image rejection {duc_rejection:.1f} dB below the stated {class3} dB of the wide class 3 set")
     expect(hb_rejection >= stated["hb_figures"]["rejection_db"] - ROUNDING_DB,
            f"half-band image rejection {hb_rejection:.1f} dB below the stated {stated['hb_figures']['rejection_db']} dB")
     expect(spur_dbc <= NCO_SPUR_LIMIT_DBC, f"spur at {spur_dbc:.1f} dBc above the NCO spur limit of -80 dBc")
@@ -1221,3 +1224,45 @@ async def partner_lut_import_refused_w4(dut):
     model = wide.model_wide(streams, schedule_from([(k0, config)]), k0 + length + 300, None, lut)
     compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="LUT bank 0 on air")
     bench.log(f"refusals (target, bank, pslverr, REASON, REFUSED) {outcomes}; {compared} clocks bit-exact on bank 0")
+
+
+# W-2: the full peak queue counted at the top level
+
+# Half length 7 makes i0 = 120, so every peak waits 120 clocks in the queue, and a stage with
+# a window of 0 decides up to one peak a clock. The 16 entries then fill within the wait.
+SHORT_HALF = 7
+QUEUE_CFR = CfrConfig(stages=1, thresholds=(7000, 0, 0), win_half=(0, 0, 0), clip_enable=False, pulse_bank=1,
+                      pulse_half=(FULL_HALF, SHORT_HALF))
+
+
+def queue_full_misses(stage):
+    """Misses of a stage that found the queue full, from the CFR model's record of each peak."""
+    for name in ("queue_full", "dropped"):
+        if hasattr(stage, name):
+            return int(np.count_nonzero(getattr(stage, name)))
+    raise DfeTestError("the CFR model does not say which misses found the queue full")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def queue_full_miss_w2(dut):
+    """A short pulse and a peak in nearly every clock fill the 16-entry queue: EVT_CFR_MISS0 equals the model."""
+    bench = WideBench(dut, seed=76)
+    await bench.start()
+    lead = 0
+    pulse = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE), taps=4 * SHORT_HALF + 1)
+    pulses = np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse])
+    await enter_wide_with_tables(bench, lead, pulses)
+    config = wide_config(LAYOUT_WIDE, QUEUE_CFR)
+    streams, _ = wide_streams(lead, LAYOUT_WIDE, 2000, symbols=1)
+    length = len(streams[0].samples)
+    k0, strobe0 = await bench.play([lead, lead + 1], {lead: config}, {lead: streams}, 3 * length - 3)
+    recording = await wide.collect_wide(bench.dfe, lead)
+
+    model = wide.model_wide(streams, schedule_from([(k0, config)]), k0 + length + 300, pulses)
+    compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="queue full")
+    stage = model.cfr.stages[0]
+    full = queue_full_misses(stage)
+    expect(full > 0, f"the model shows no queue-full miss among {stage.misses} misses of {len(stage.peaks)} peaks")
+    seen = await check_counters(bench.dfe, lead, {"cfr_miss": model.cfr.miss_counts}, "queue full")
+    bench.log(f"{compared} clocks bit-exact; {len(stage.peaks)} peaks, {stage.misses} misses of which {full} found the "
+              f"queue full; counters {seen}")
