@@ -87,7 +87,7 @@ def test_compare_accepts_the_model_and_rejects_a_shift_or_one_sample():
 
 def test_odd_samples_are_the_delayed_composite():
     """With bypass and unity output gain, the odd DAC samples give back the CFR output."""
-    streams = [Stream(0, stimulus.random_samples(81, 300), np.zeros(300, dtype=np.int64))]
+    streams = [Stream(0, stimulus.random_samples(81, 300), np.zeros(300, dtype=np.int64)), None]
     config = ChainConfig(enable=True, wide=True, carriers=(CarrierConfig(True, 3, wide.wide_fcw(50e6), 12000),
                                                            CarrierConfig()))
     model = wide.model_wide(streams, schedule_from([(K0, config)]), K0 + 360)
