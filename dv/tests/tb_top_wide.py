@@ -1235,12 +1235,24 @@ QUEUE_CFR = CfrConfig(stages=1, thresholds=(7000, 0, 0), win_half=(0, 0, 0), cli
                       pulse_half=(FULL_HALF, SHORT_HALF))
 
 
-def queue_full_misses(stage):
-    """Misses of a stage that found the queue full, from the CFR model's record of each peak."""
-    for name in ("queue_full", "dropped"):
-        if hasattr(stage, name):
-            return int(np.count_nonzero(getattr(stage, name)))
-    raise DfeTestError("the CFR model does not say which misses found the queue full")
+def queue_full_drops(stage, half, depth=16, decide_delay=32):
+    """Peaks of a wide stage dropped at a full queue, counted from the peaks alone.
+
+    With one length in use, peaks are due in order, one clock apart at least, so each leaves
+    in its due clock d + i0, and a peak decided in clock t finds the queue full when 16
+    earlier peaks wait with due clocks of t or later and none of them is due in t.
+    """
+    first = 8 * ((127 - half) >> 3)
+    waiting = []
+    drops = 0
+    for clock in stage.peaks // 2:
+        decided = int(clock) + decide_delay
+        waiting = [due for due in waiting if due >= decided]
+        if len(waiting) >= depth and decided not in waiting:
+            drops += 1
+            continue
+        waiting.append(decided + first)
+    return drops
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -1261,7 +1273,7 @@ async def queue_full_miss_w2(dut):
     model = wide.model_wide(streams, schedule_from([(k0, config)]), k0 + length + 300, pulses)
     compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="queue full")
     stage = model.cfr.stages[0]
-    full = queue_full_misses(stage)
+    full = queue_full_drops(stage, SHORT_HALF)
     expect(full > 0, f"the model shows no queue-full miss among {stage.misses} misses of {len(stage.peaks)} peaks")
     seen = await check_counters(bench.dfe, lead, {"cfr_miss": model.cfr.miss_counts}, "queue full")
     bench.log(f"{compared} clocks bit-exact; {len(stage.peaks)} peaks, {stage.misses} misses of which {full} found the "

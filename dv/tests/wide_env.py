@@ -226,7 +226,11 @@ def model_wide(streams, schedule, total_strobes, pulses=None, lut=None):
     from mtp_model.wide import run_wide_chain
 
     carriers, valid = chain_inputs(streams, schedule, total_strobes)
-    result = run_wide_chain(carriers, schedule, lut=lut, valid=valid, pulses=pulses)
+    banks = None
+    if pulses is not None:
+        halves = [split_wide_pulse(pulse) for pulse in pulses]
+        banks = (np.stack([lead for lead, _ in halves]), np.stack([partner for _, partner in halves]))
+    result = run_wide_chain(carriers, schedule, lut=lut, valid=valid, pulses=banks)
     quads = (result.dac_i + 1j * result.dac_q).reshape(-1, SAMPLES_PER_CLOCK)
     return WideModel(quads, result.dac_valid, result.s_i + 1j * result.s_q, result.c_i + 1j * result.c_q,
                      result.cfr, result)
