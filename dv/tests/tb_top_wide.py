@@ -704,9 +704,9 @@ async def mode_change_starts_clean(dut):
     await wide.import_wide_pulse(dfe, lead, 0, pulse)
     await bench.import_lut(lead, 0, lut[0])
     wide_cfg = wide_config(LAYOUT_OTHER, replace(STRESS, pulse_bank=0), replace(dpd, lut_bank=0))
-    k_on = await commit_entry(bench, entries, {lead: wide_cfg}, "wide enable")
     _, still, _ = bench.harness.player_status(streams[lead][0].port)
     expect(still == accepted, f"the lead's port took {still - accepted} samples while the chain was disabled")
+    k_on = await commit_entry(bench, entries, {lead: wide_cfg}, "wide enable")
     recordings = await dfe.collect([lead, partner])
 
     # The old mode up to its last sample, and the wide chain from a clean start
@@ -1274,7 +1274,8 @@ async def queue_full_miss_w2(dut):
     compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="queue full")
     stage = model.cfr.stages[0]
     full = queue_full_drops(stage, SHORT_HALF)
-    expect(full > 0, f"the model shows no queue-full miss among {stage.misses} misses of {len(stage.peaks)} peaks")
+    expect(0 < full <= stage.misses,
+           f"{full} queue-full drops counted from the peaks, {stage.misses} misses in the model of {len(stage.peaks)} peaks")
     seen = await check_counters(bench.dfe, lead, {"cfr_miss": model.cfr.miss_counts}, "queue full")
     bench.log(f"{compared} clocks bit-exact; {len(stage.peaks)} peaks, {stage.misses} misses of which {full} found the "
               f"queue full; counters {seen}")
