@@ -228,6 +228,35 @@ async def enter_wide_with_tables(bench, lead, pulses, lut=None, pulse_bank=1, lu
         expect(lut_valid & bits == bits, f"LUT import to the lead left BANK_VALID.LUT at {lut_valid:#x}")
 
 
+def deframe_wide(lanes):
+    """Four samples (I and Q) per frame from the lane octet streams of a wide link.
+
+    A frame has 16 octets, F = 16 / L on each lane: I of samples 0 to 3, then Q of samples 0 to
+    3, each MSB first.
+    """
+    lanes = np.asarray(lanes, dtype=np.int64)
+    count, length = lanes.shape
+    per_lane = 16 // count
+    octets = np.empty((length // per_lane, 16), dtype=np.int64)
+    for octet in range(16):
+        lane, position = divmod(octet, per_lane)
+        octets[:, octet] = lanes[lane, position::per_lane]
+    words = (octets[:, 0::2] << 8) | octets[:, 1::2]
+    values = np.where(words >= 1 << 15, words - (1 << 16), words)
+    return values[:, :4] + 1j * values[:, 4:]
+
+
+def check_wide_link(recording, model, strobe0, lanes):
+    """The wide pair framed on a JESD204 link, one frame per valid clock, deframed equal to the model."""
+    link = frame_wide_recording(recording, wide_link(lanes))
+    expect(np.array_equal(link.frames_per_clock, recording.valid), f"L = {lanes}: not one frame per valid clock")
+    got = deframe_wide(link.lanes)
+    index = link.frame_cycles - strobe0 - LATENCY
+    wrong = np.flatnonzero(np.any(got != model.quads[index], axis=1))
+    expect(not len(wrong), f"L = {lanes}: {len(wrong)} of {len(got)} frames differ from the model after deframing")
+    return len(got)
+
+
 def lane_peaks(model):
     """Played and missed peaks of every stage on lane 0 and lane 1 of the wide composite."""
     counts = []
@@ -268,9 +297,10 @@ async def wide_cfr_random_lut_bit_exact(dut):
     expect(all(lane0 > 0 and lane1 > 0 for lane0, lane1, _ in peaks),
            f"a stage played no peak on one lane: (lane 0, lane 1, misses) per stage {peaks}")
     expect(model.cfr.clip_count > 0, "the clipper stayed idle")
+    frames = [check_wide_link(recording, model, strobe0, lanes) for lanes in (2, 4, 8)]
     seen = await check_counters(bench.dfe, lead, model.events(), "wide CFR and LUT")
-    bench.log(f"{compared} clocks of four samples bit-exact; (lane 0, lane 1, misses) per stage {peaks}; "
-              f"counters {seen}")
+    bench.log(f"{compared} clocks of four samples bit-exact, {frames} frames on 2, 4 and 8 lanes; (lane 0, "
+              f"lane 1, misses) per stage {peaks}; counters {seen}")
 
 
 # PAR and EVM targets on a wide chain

@@ -118,3 +118,14 @@ def test_ramp_follows_the_fault_timing_table():
 def test_fcw_of_the_example():
     """The spec's example: +150 MHz is fcw 0x34155555."""
     assert wide.wide_fcw(150e6) == 0x34155555
+
+
+@pytest.mark.parametrize("lanes", [2, 4, 8])
+def test_wide_deframer_inverts_the_framer(lanes):
+    from tb_top_wide import deframe_wide
+
+    model = small_wide_model()
+    lead, partner = recordings_from(model, STROBE0 + LATENCY + 3 * K0, 100)
+    wide_recording = join_wide(lead, partner)
+    link = frame_wide_recording(wide_recording, wide_link(lanes))
+    assert np.array_equal(deframe_wide(link.lanes), wide_recording.i + 1j * wide_recording.q)
