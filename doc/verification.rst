@@ -613,6 +613,97 @@ the registers of chains 1 to 3 are unmapped, that an import to an absent chain i
 that only chain 0's underflow bits can set, that a write in the first cycle out of reset
 lands, and a capture of chain 0 exported over AXI and compared with the capture model.
 
+Wide pairs
+----------
+
+``dv/tests/test_top_wide.py`` runs the 400 MHz mode on the two-chain build (``NumChains`` = 2,
+``rtl/mtp_dfe_2ch.f``), whose only pair is chains 0 and 1, and the mixed-pair case on the
+four-chain build. The harness is the same. The lead's and the partner's DAC recorders start on
+their own first valid clock, and ``jesd_transport.join_wide`` joins the two recordings into four
+samples a clock, the lead's ``s0`` and ``s1`` then the partner's, after checking that both
+start in the same clock and that their valids agree in every clock. ``frame_wide_recording``
+frames those four samples on a link with S = 4, so a frame of 16 octets carries I of samples 0
+to 3 and then Q of samples 0 to 3, and the bit-exact case deframes it on 2, 4 and 8 lanes with
+separate code.
+
+The model is ``mtp_model.wide.run_wide_chain`` for a wide chain and ``mtp_model.wide.run_pair``
+for a pair across mode changes. ``dv/tests/wide_env.py`` feeds them the lead's two port streams
+and compares every recorded clock with model clock m = cycle - strobe 0 - 688, all four
+samples at once. The test pulses are designed at 737.28 Msps with 509 taps (a sinc per carrier
+moved to its offset, a Kaiser window of beta 6 and the centre tap 254 at 32767), split into the
+even taps for the lead's bank and the odd taps for the partner's, and imported into both
+halves. A LUT is imported into the lead alone. The odd DAC samples of a wide chain are the CFR
+output delayed by four wide samples (z[2w + 1] = s[w - 4]), so with the predistorter in bypass
+and unity output gain the PAR and EVM are measured on the CFR output itself. The carriers are
+taken back to 122.88 Msps with the NCO phase of wide sample 6 * k0 + i set to i * fcw, a
+601-tap low-pass filter and decimation by six. ``dv/tests/test_wide_env.py`` checks these
+helpers on model data with no simulator.
+
+========================================  ==========================================================
+case                                      check
+========================================  ==========================================================
+``wide_cfr_random_lut_bit_exact``         carriers at -150 and +150 MHz, three stages with the
+                                          stress settings and the clipper, a random LUT on all
+                                          eight branches: both ports bit-exact, played peaks on
+                                          both lanes in every stage (W-1), the lead's miss, clip
+                                          and saturation counters equal to the model and the
+                                          partner's at zero, the partner's carrier ports
+                                          accepting nothing while random samples are offered
+``wide_par_and_evm_targets``              the same carriers with the settings of the normal
+                                          two-carrier case: PAR at 0.01 % CCDF of at most 7.0 dB
+                                          over 131,000 composite samples and EVM of at most 3 %
+                                          per carrier, equalized with the path without CFR
+``latency_wide_and_normal``               the pair normal, wide and normal again: every clock of
+                                          both ports equal to the model, 688 clocks measured in
+                                          each segment and the first valid clock at t + 688
+``mixed_pairs_latency``                   four-chain build, pair 0 wide and chains 2 and 3
+                                          normal, enabled by one commit: every port bit-exact at
+                                          688 clocks with the same first valid clock
+``wide_image_rejection_and_nco_spurs``    a tone at +159.54 MHz: DUC images at least 60 dB and
+                                          the stated figure of the wide class 3 set down, the
+                                          half-band image at its stated figure, every other spur
+                                          at most -80 dBc
+``wide_layout_change``                    a new layout with its pulse imported mid-stream into
+                                          the idle bank of both halves, bit-exact across the
+                                          commit, with peaks played after it
+``mode_change_rules``                     REASON 4 with CHAIN and MODE_CAUSE ENABLE while a chain
+                                          is enabled, in the commit that disables it, in one that
+                                          enables it and when leaving with the partner's own
+                                          enable set; nothing changes on a refusal; after a change
+                                          every bank of the pair invalid, old banks refused with
+                                          REASON 2 and 3, a LUT import to the partner refused
+``mode_change_starts_clean``              both chains busy with CFR and eight branches in normal
+                                          mode, then wide as early as the rules allow: the first
+                                          wide clocks equal a model started from reset
+``bank_switches_and_imports_in_traffic``  three swaps of pulse and LUT banks, each idle bank
+                                          re-imported at once while it drains: every window
+                                          bit-exact with the contents of that time, and around a
+                                          swap every clock all from one LUT bank on both ports
+``pa_fault_lead_pin``                     the lead's pin mid-traffic: the four samples of a clock
+                                          follow the ramp of the fault timing table, zero within
+                                          16 clocks, pins and PA_STATUS as specified
+``over_power_each_half``                  a threshold first crossed on a lead sample, then (after
+                                          a reset) on a partner sample: zero within 16 clocks of
+                                          the sample leaving the predistorter
+``partner_pin_ignored``                   the partner's pin high for 600 clocks changes no sample,
+                                          pin, status or interrupt
+``reset_in_wide_traffic``                 ports closed in reset, a PAIR_CTRL write in the first
+                                          clock out of reset without a wait, reset values, and a
+                                          bit-exact restart in wide mode
+``queue_full_miss_w2``                    half length 7 and a window of 0: the queue-full drops
+                                          counted from the model's peaks are above zero and
+                                          EVT_CFR_MISS0 equals the model (W-2)
+``mode_change_in_flight_w3``              after an update on chain 0: refusals with TRIAL, JOB and
+                                          CAPTURE, JOB right after the pair is disabled, and
+                                          IMPORT during a slow import; after the change the
+                                          baselines, trials and coefficients cleared and old banks
+                                          refused until new imports (W-3)
+``partner_lut_import_refused_w4``         LUT imports to both banks of the partner and a
+                                          coefficient import refused with IMP REASON 4 and no AXI
+                                          read, a pulse import to the partner accepted, the
+                                          output bit-exact on the lead's bank (W-4)
+========================================  ==========================================================
+
 Mutants
 -------
 
