@@ -286,8 +286,10 @@ async def wide_cfr_random_lut_bit_exact(dut):
     config = wide_config(LAYOUT_WIDE, STRESS, dpd, out_gain=15000)
     streams, _ = wide_streams(lead, LAYOUT_WIDE, 1100, symbols=2)
     length = len(streams[0].samples)
+    # The partner's own fields enable both its carriers, which wide mode must ignore
     junk = random_streams(lead + 1, 1190, length, amplitude=20000)
-    k0, strobe0 = await bench.play([lead, lead + 1], {lead: config}, {lead: streams}, 3 * length - 3, ignored=junk)
+    configs = {lead: config, lead + 1: normal_config(bench.rng)}
+    k0, strobe0 = await bench.play([lead, lead + 1], configs, {lead: streams}, 3 * length - 3, ignored=junk)
     recording = await wide.collect_wide(bench.dfe, lead)
     bench.check_ignored("wide CFR and LUT")
 
@@ -678,13 +680,15 @@ async def mode_change_rules(dut):
     await bench.refused_commit(REASON_LUT_BANK, lead, label="predistorter on an old LUT bank")
     error, reason = await bench.import_start(IMPORT_LUT, partner, 1, LUT_HOST_BASE)
     expect(error and reason == REASON_MODE, f"LUT import to the partner: pslverr {int(error)}, REASON {reason}")
+    # The disabled chain still selects bank 1 of both kinds, so the new tables go to bank 0
     pulse = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE))
-    await wide.import_wide_pulse(dfe, lead, 1, pulse)
-    await bench.import_lut(lead, 1, lut[1])
+    await wide.import_wide_pulse(dfe, lead, 0, pulse)
+    await bench.import_lut(lead, 0, lut[0])
     pulse_valid, lut_valid = await bench.bank_valid()
-    expect(pulse_valid & pair_bits(lead) == 0b1010 and lut_valid & pair_bits(lead) == 0b1010,
+    expect(pulse_valid & pair_bits(lead) == 0b0101 and lut_valid & pair_bits(lead) == 0b0101,
            f"after the wide imports BANK_VALID pulse {pulse_valid:#x} LUT {lut_valid:#x}")
-    await bench.write_chain(lead, replace(wide_cfg, dpd=DpdConfig(bypass=False, lut_bank=1, branch_en=1)))
+    wide_cfg = replace(wide_cfg, cfr=replace(wide_cfg.cfr, pulse_bank=0), dpd=DpdConfig(bypass=False, branch_en=1))
+    await bench.write_chain(lead, wide_cfg)
     await dfe.commit()
 
     # Leaving wide mode needs the partner's own enable clear as well
@@ -1221,14 +1225,14 @@ async def partner_lut_import_refused_w4(dut):
     dfe = bench.dfe
     lead, partner = 0, 1
     lut = random_lut(bench.rng, spread=2000)
-    await enter_wide_with_tables(bench, lead, None, lut, lut_bank=0)
-    config = wide_config(LAYOUT_WIDE, dpd=DpdConfig(bypass=False, lut_bank=0, branch_en=0xFF), out_gain=15000)
+    await enter_wide_with_tables(bench, lead, None, lut, lut_bank=1)
+    config = wide_config(LAYOUT_WIDE, dpd=DpdConfig(bypass=False, lut_bank=1, branch_en=0xFF), out_gain=15000)
     streams, _ = wide_streams(lead, LAYOUT_WIDE, 1900, symbols=1)
     length = len(streams[0].samples)
     k0, strobe0 = await bench.play([lead, lead + 1], {lead: config}, {lead: streams}, 3 * length - 3)
 
-    # The partner's own field names bank 1, which is idle on the lead; both banks are refused
-    await bench.write_chain(partner, replace(config, wide=False, dpd=DpdConfig(bypass=False, lut_bank=1)))
+    # The partner's own field names bank 0, which is idle on the lead; both banks are refused
+    await bench.write_chain(partner, replace(config, wide=False, dpd=DpdConfig(bypass=False, lut_bank=0)))
     reads = len(bench.harness.axi.read_log)
     other = random_lut(bench.rng, spread=2000)
     bench.harness.axi.write_bytes(LUT_HOST_BASE + 0x8000, bytes(2048))
@@ -1247,13 +1251,13 @@ async def partner_lut_import_refused_w4(dut):
     # A pulse import to the partner and a LUT import to the lead's idle bank are accepted
     await wide.import_pulse_bank(dfe, partner, 1, wide.split_wide_pulse(wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE)))[1],
                                  wide.PULSE_HOST_BASE + 0x1000)
-    await bench.import_lut(lead, 1, other[1], address=LUT_HOST_BASE + 0x4000)
+    await bench.import_lut(lead, 0, other[0], address=LUT_HOST_BASE + 0x4000)
     _, lut_valid = await bench.bank_valid()
-    expect(lut_valid & 0xF == 0xF, f"BANK_VALID.LUT {lut_valid:#x} after the lead's import of bank 1")
+    expect(lut_valid & 0xF == 0xF, f"BANK_VALID.LUT {lut_valid:#x} after the lead's import of bank 0")
     recording = await wide.collect_wide(dfe, lead)
     model = wide.model_wide(streams, schedule_from([(k0, config)]), k0 + length + 300, None, lut)
-    compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="LUT bank 0 on air")
-    bench.log(f"refusals (target, bank, pslverr, REASON, REFUSED) {outcomes}; {compared} clocks bit-exact on bank 0")
+    compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="LUT bank 1 on air")
+    bench.log(f"refusals (target, bank, pslverr, REASON, REFUSED) {outcomes}; {compared} clocks bit-exact on bank 1")
 
 
 # W-2: the full peak queue counted at the top level
