@@ -1262,10 +1262,11 @@ async def partner_lut_import_refused_w4(dut):
 
 # W-2: the full peak queue counted at the top level
 
-# Half length 7 makes i0 = 120, so every peak waits 120 clocks in the queue, and a stage with
-# a window of 0 decides up to one peak a clock. The 16 entries then fill within the wait.
+# Half length 7 makes i0 = 120, so every peak waits 120 clocks in the queue, and a window of
+# one sample on each side still gives a peak in about every other clock. The 16 entries then
+# fill within the wait.
 SHORT_HALF = 7
-QUEUE_CFR = CfrConfig(stages=1, thresholds=(7000, 0, 0), win_half=(0, 0, 0), clip_enable=False, pulse_bank=1,
+QUEUE_CFR = CfrConfig(stages=1, thresholds=(7000, 0, 0), win_half=(1, 0, 0), clip_enable=False, pulse_bank=1,
                       pulse_half=(FULL_HALF, SHORT_HALF))
 
 
