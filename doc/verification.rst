@@ -896,7 +896,9 @@ Readings of the specification
 
 * With L = 127 a generator whose last peak was at sample n' is free for a peak at n when
   n - n' >= 255, which is its pulse ending before sample n - 127. With a shorter pulse it is
-  free when its last occupied sample is below n - 127 + i0, as the queue rule states.
+  free when its last occupied sample is below n - 127 + i0 and its last peak was due at least
+  23 clocks earlier. The second condition comes from the wide section, which calls it the
+  normal-mode rule, and the model applies it in both modes.
 * A disabled stage qualifies no peak, so it raises no miss event.
 * A peak near sample 0 plays only the taps that land on sample 0 or later.
 * A peak reads the bank contents written before the commit that applies to its sample. The
@@ -980,13 +982,20 @@ test                                                 check
 ``test_shorter_pulses_free_generators_sooner``       nine close peaks: the ninth misses with 255
                                                      taps and two generators serve all with L = 15
 ``test_full_queue_drops_the_new_peak``               40 peaks in a row with L = 0: 16 queued, 24
-                                                     dropped
+                                                     dropped, and eight of the queued ones missed
+``test_row_lead_keeps_a_generator_23_clocks``        one-row pulses 8 samples apart rotate over three
+                                                     generators, because a generator takes its next
+                                                     peak 23 clocks after its last one at the
+                                                     earliest
 ``test_wide_stage_matches_lane_transcription``       three seeds on two lanes, outputs, peaks and
                                                      misses
 ``test_wide_pulse_placement_against_direct_``        an isolated peak on either lane, L of 127, 60
 ``convolution``                                      and 3, against x - round(c * U[u], 15) placed
                                                      by one convolution with the 509-tap pulse
-``test_wide_lane_pick_and_tie``                      the larger of two candidates, lane 0 on a tie
+``test_overlapping_wide_pulses_against_direct_``     eight overlapping pulses on both lanes against
+``convolution``                                      the sum of their placed 509-tap copies
+``test_wide_window_of_zero_acts_as_one``             a ``win_half`` of 0 takes the larger sample of a
+                                                     clock, lane 0 on a tie, and one of a rising run
 ``test_wide_generator_pair_held_one_clock_``         a lane-1 peak holds its pair one lane clock
 ``more_for_lane_one``                                longer
 ``test_split_wide_pulse_layout``                     even taps to the lead, odd taps to the partner
@@ -1108,7 +1117,8 @@ of the new mode meets the old one).
 
 ``protect.run_pair_protect`` runs both output stages of a pair clock by clock. In wide clocks
 the lead's stage sees all four samples and its ramp scales both ports, while the partner's
-stage has its causes held at zero and drives its PA pins inactive. ``commit_rules`` models the
+stage takes the lead's fields, keeps summing its own two samples, has its causes held at zero
+and drives its PA pins inactive. The block sum is a Python integer, so it never wraps. ``commit_rules`` models the
 commit and import checks of the configuration unit on whole structs: the mode change with its
 causes, the effective slices, the bank invalidation of an accepted change, the partner's LUT
 validity following the lead, and the refusals of imports and job requests for a wide partner.
@@ -1164,6 +1174,10 @@ test                                                check
 ``test_wide_average_is_the_mean_of_four_samples``   block events against a NumPy mean over four
                                                     samples a clock
 ``test_wide_clocks_silence_the_partner_*``          the partner's pin and latch in wide clocks
+``test_average_block_across_a_mode_change``         a block that spans the change sums the partner
+                                                    in wide clocks only
+``test_partner_block_sum_runs_on_*``                the partner's own detector keeps summing under
+                                                    the lead's fields while wide
 ``test_entering_wide_mode_follows_the_examples``    the configuration unit's example, step by step
 ``test_leaving_wide_mode_*``                        the partner's own enable blocks the way back
 ``test_mode_change_causes_per_chain``               each cause on each chain of the pair

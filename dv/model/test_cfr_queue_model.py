@@ -36,6 +36,7 @@ def queue_clocks(decisions, horizon):
     """
     queue = []
     busy = [None] * 8
+    busy_due = [None] * 8
     misses = []
     for t in range(horizon):
         leaving = bool(queue) and queue[0]["due"] <= t
@@ -51,12 +52,13 @@ def queue_clocks(decisions, horizon):
             if head["due"] < t:
                 misses.append(t)
                 continue
-            free = [g for g in range(8) if busy[g] is None or busy[g] < head["first"]]
+            free = [g for g in range(8) if busy[g] is None or (busy[g] < head["first"] and busy_due[g] + 23 <= t)]
             if not free:
                 misses.append(t)
                 continue
             head["generator"] = free[0]
             busy[free[0]] = head["last"]
+            busy_due[free[0]] = t
     return misses
 
 
@@ -186,10 +188,23 @@ def test_full_queue_drops_the_new_peak():
     pulses = np.zeros((1, 2, 255, 2), dtype=np.int64)
     result = cfr.run_stage(x_i, x_q, np.ones(count, dtype=bool), np.full(count, 10000), np.zeros(count, dtype=int),
                            np.zeros(count, dtype=int), pulses, half=np.zeros(count, dtype=int))
-    # Forty peaks, one per clock; sixteen are queued, the other 24 find the queue full, and
-    # the queued ones each occupy one row so eight generators serve them as they come due.
+    # Forty peaks, one per clock; sixteen are queued and the other 24 find the queue full.
+    # The queued ones come due one per clock, and a generator takes a new peak only 23 clocks
+    # after its last one, so eight are served and eight miss.
     assert len(result.peaks) == 40
-    assert (result.generator[:16] >= 0).all() and (result.generator[16:] < 0).all()
+    assert result.generator[:8].tolist() == list(range(8)) and (result.generator[8:] < 0).all()
+
+
+def test_row_lead_keeps_a_generator_23_clocks():
+    """One-row pulses 8 samples apart do not overlap, but each generator waits 23 clocks."""
+    count = 600
+    x_i = np.zeros(count, dtype=np.int64)
+    x_i[100 + 8 * np.arange(12)] = 20000
+    x_q = np.zeros(count, dtype=np.int64)
+    pulses = np.zeros((1, 2, 255, 2), dtype=np.int64)
+    result = cfr.run_stage(x_i, x_q, np.ones(count, dtype=bool), np.full(count, 10000), np.zeros(count, dtype=int),
+                           np.zeros(count, dtype=int), pulses, half=np.zeros(count, dtype=int))
+    assert result.generator.tolist() == [0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 2]
 
 
 # Wide stage, two lanes per clock
@@ -200,12 +215,12 @@ def reference_wide_stage(x, threshold, win_half, length, bank, lead, partner):
     power = [i * i + q * q for i, q in x]
     decisions = {}
     for m in range(count // 2):
-        candidates = [w for w in (2 * m, 2 * m + 1) if is_peak(power, w, threshold[m], win_half[m])]
+        # A win_half of 0 acts as 1 in wide mode.
+        candidates = [w for w in (2 * m, 2 * m + 1) if is_peak(power, w, threshold[m], max(win_half[m], 1))]
         if not candidates:
             continue
+        assert len(candidates) == 1
         w = candidates[0]
-        if len(candidates) == 2 and power[2 * m + 1] > power[2 * m]:
-            w = 2 * m + 1
         lane = w - 2 * m
         first, last = span(length[m])
         decisions[m + 32] = {"w": w, "m": m, "due": m + 32 + first, "first": m - 127 + first,
@@ -296,7 +311,8 @@ def test_wide_pulse_placement_against_direct_convolution(length, peak):
     assert touched[0] >= peak - 2 * length and touched[-1] <= peak + 2 * length
 
 
-def test_wide_lane_pick_and_tie():
+def test_wide_window_of_zero_acts_as_one():
+    """Two samples of one clock above the threshold: the larger is the peak, lane 0 on a tie."""
     count = 400
     x_i = np.zeros(count, dtype=np.int64)
     x_q = np.zeros(count, dtype=np.int64)
@@ -307,20 +323,26 @@ def test_wide_lane_pick_and_tie():
     banks = np.zeros((1, 2, 255, 2), dtype=np.int64)
     result = cfr_wide.run_stage_wide(x_i, x_q, np.ones(count, dtype=bool), np.full(count, 10000), zeros, zeros,
                                      np.full(count, 127), banks, banks)
-    assert result.peaks.tolist() == [101, 200, 300]
+    assert result.peaks.tolist() == [101, 200, 300] and result.misses == 0
+    # Three rising samples over two clocks: with a window of one only the last is a peak,
+    # where a window of 0 in normal mode would take all three.
+    x_i[150:153] = [12000, 13000, 14000]
+    result = cfr_wide.run_stage_wide(x_i, x_q, np.ones(count, dtype=bool), np.full(count, 10000), zeros, zeros,
+                                     np.full(count, 127), banks, banks)
+    assert result.peaks.tolist() == [101, 152, 200, 300]
 
 
 def test_wide_generator_pair_held_one_clock_more_for_lane_one():
-    """With L = 7 a lane-0 peak occupies 16 lane clocks and a lane-1 peak 17."""
+    """With L = 15 a lane-0 peak occupies 32 lane clocks and a lane-1 peak 33."""
     count = 800
     zeros = np.zeros(count, dtype=int)
     banks = np.zeros((1, 2, 255, 2), dtype=np.int64)
     for lane, expected in ((0, [0] * 9), (1, [0] + [1, 0] * 4)):
         x_i = np.zeros(count, dtype=np.int64)
-        # Peaks on clocks 16 apart: a lane-0 pulse ends before the next starts.
-        x_i[2 * (100 + 16 * np.arange(9)) + lane] = 20000
+        # Peaks on clocks 32 apart: a lane-0 pulse ends before the next starts.
+        x_i[2 * (100 + 32 * np.arange(9)) + lane] = 20000
         result = cfr_wide.run_stage_wide(x_i, zeros.astype(np.int64), np.ones(count, dtype=bool),
-                                         np.full(count, 10000), zeros, zeros, np.full(count, 7), banks, banks)
+                                         np.full(count, 10000), zeros, zeros, np.full(count, 15), banks, banks)
         assert result.generator.tolist() == expected, lane
 
 
@@ -330,3 +352,34 @@ def test_split_wide_pulse_layout():
     assert len(lead) == 255 and len(partner) == 255
     assert lead[127] == pulse[254] and partner[126] == pulse[253] and partner[127] == pulse[255]
     assert partner[254] == 0 and lead[254] == pulse[508]
+
+
+def test_overlapping_wide_pulses_against_direct_convolution():
+    """Eight peaks on both lanes whose pulses overlap, against the sum of their 509-tap copies."""
+    rng = np.random.default_rng(44)
+    pulse = cfr_wide.design_wide_pulse([(-150e6, 98e6, 1.0), (150e6, 98e6, 1.0)], half=127)
+    lead, partner = (np.stack([banks.real, banks.imag], -1).astype(np.int64)[None]
+                     for banks in cfr_wide.wide_bank_pair(pulse))
+    count = 4000
+    x_i = rng.integers(-300, 300, count).astype(np.int64)
+    x_q = rng.integers(-300, 300, count).astype(np.int64)
+    peaks = 1000 + 37 * np.arange(8) + rng.integers(0, 2, 8)
+    x_i[peaks] = rng.integers(15000, 22000, 8)
+    x_q[peaks] = rng.integers(-9000, 9000, 8)
+    threshold = 10000
+    result = cfr_wide.run_stage_wide(
+        x_i, x_q, np.ones(count, dtype=bool), np.full(count, threshold), np.full(count, 7), np.zeros(count, dtype=int),
+        np.full(count, 127), lead, partner)
+    assert result.peaks.tolist() == peaks.tolist() and result.misses == 0
+    assert set(result.lanes.tolist()) == {0, 1}
+
+    expected_i = x_i.copy()
+    expected_q = x_q.copy()
+    u_i = pulse.real.astype(np.int64)
+    u_q = pulse.imag.astype(np.int64)
+    for w in peaks:
+        c_i, c_q = scale_of((int(x_i[w]), int(x_q[w])), threshold)
+        expected_i[w - 254:w + 255] -= (c_i * u_i - c_q * u_q + (1 << 14)) >> 15
+        expected_q[w - 254:w + 255] -= (c_i * u_q + c_q * u_i + (1 << 14)) >> 15
+    assert np.array_equal(result.y_i, np.clip(expected_i, -32768, 32767))
+    assert np.array_equal(result.y_q, np.clip(expected_q, -32768, 32767))

@@ -460,3 +460,58 @@ def test_wide_events_count_both_lanes_once():
     events = result.events()
     assert events["underflow"] == [0, 10]
     assert events["sum_sat"] == int(result.sum_sat.sum()) and result.sum_sat[1::2].any()
+
+
+def test_average_block_across_a_mode_change():
+    """A block that spans the change sums the partner only in wide clocks and shifts by the end clock's mode."""
+    from mtp_model.protect import run_protect
+
+    clocks = 256
+    window = 7
+    rng = np.random.default_rng(15)
+    rows = rng.integers(-9000, 9000, size=(clocks, 8))
+    mode = np.zeros(clocks, dtype=bool)
+    mode[200:] = True
+    p = rows.astype(np.int64) ** 2
+    power = p[:, 0::2] + p[:, 1::2]
+    block = slice(128, 256)
+    total = int(power[block, :2].sum() + power[block, 2:][mode[block]].sum())
+    mean = total >> (window + 2)
+    settings = {"ramp_step": np.zeros(clocks), "protect_enable": np.ones(clocks), "avg_window_log2": np.full(clocks, window),
+                "avg_threshold": np.full(clocks, mean - 1), "peak_threshold": np.full(clocks, 2 ** 32 - 1)}
+    result = run_protect(rows, np.ones(clocks, dtype=bool), settings, wide=mode)
+    assert result.average_event[255]
+    settings["avg_threshold"] = np.full(clocks, mean)
+    result = run_protect(rows, np.ones(clocks, dtype=bool), settings, wide=mode)
+    assert not result.average_event[255]
+
+
+def test_partner_block_sum_runs_on_across_leaving_wide_mode():
+    """The partner's detectors sum its own two samples in wide clocks too, under the lead's fields.
+
+    The lead's window of 64 clocks ends partner blocks at 63, 127 and 191 while the pair is
+    wide, and the partner's own window of 256 then ends the next block at 255, holding 64 clocks
+    of which eight are wide.
+    """
+    from mtp_model.protect import ProtectConfig
+
+    clocks = 600
+    rng = np.random.default_rng(16)
+    lead = rng.integers(-9000, 9000, size=(clocks, 4))
+    partner = rng.integers(-9000, 9000, size=(clocks, 4))
+    mode = np.zeros(clocks, dtype=bool)
+    mode[:200] = True
+    valid = np.ones(clocks, dtype=bool)
+    pair = wide.PairResult(lead, partner, valid, valid.copy(), mode, None, None, None)
+    p = partner.astype(np.int64) ** 2
+    power = p[:, 0::2] + p[:, 1::2]
+    block = int(power[192:256].sum()) >> 9
+    own = ProtectConfig(protect_enable=True, avg_window_log2=8, avg_threshold=block - 1, peak_threshold=2 ** 32 - 1)
+    lead_fields = ProtectConfig(protect_enable=True, avg_window_log2=6, avg_threshold=0, peak_threshold=2 ** 32 - 1)
+    ports = protect_run(pair, clocks, lead_protect=Schedule.fixed(lead_fields), partner_protect=Schedule.fixed(own))
+    assert np.flatnonzero(ports.partner.average_event[:256]).tolist() == [63, 127, 191, 255]
+    assert ports.partner.bits[257, 2] and not ports.partner.latch[:257].any()
+
+    higher = ProtectConfig(protect_enable=True, avg_window_log2=8, avg_threshold=block, peak_threshold=2 ** 32 - 1)
+    ports = protect_run(pair, clocks, lead_protect=Schedule.fixed(lead_fields), partner_protect=Schedule.fixed(higher))
+    assert not ports.partner.average_event[255]
