@@ -1314,3 +1314,62 @@ async def queue_full_miss_w2(dut):
     seen = await check_counters(bench.dfe, lead, {"cfr_miss": model.cfr.miss_counts}, "queue full")
     bench.log(f"{compared} clocks bit-exact; {len(stage.peaks)} peaks, {stage.misses} misses of which {full} found the "
               f"queue full; counters {seen}")
+
+
+# W-9: a full-scale block of 32,768 clocks in wide mode
+
+BLOCK_LOG2 = 15
+FULL_POWER = 2 * 32768**2
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def average_block_sum_w9(dut):
+    """Every sample at (-32768, -32768) for a whole block of 2^15 clocks: S = 2^48 raises the average event."""
+    bench = WideBench(dut, seed=77)
+    await bench.start()
+    dfe = bench.dfe
+    lead = 0
+    await bench.enter_mode(1)
+    await dfe.write("CH_OUT_CTRL", bench.regs["CH_OUT_CTRL"].encode(protect_enable=1, avg_window_log2=BLOCK_LOG2),
+                    lead)
+    await dfe.write("CH_OUT_PEAK_THRESHOLD", 0xFFFFFFFF, lead)
+    await dfe.write("CH_OUT_AVG_THRESHOLD", FULL_POWER - 1, lead)
+
+    # Both carriers at full scale with the largest gain saturate the composite, and an output
+    # gain near two saturates every sample at the DAC port.
+    full = np.full(64, -32768 - 32768j)
+    streams = [Stream(2 * lead + index, full, np.zeros(64, dtype=np.int64)) for index in range(2)]
+    config = ChainConfig(enable=True, wide=True, out_gain=32767,
+                         carriers=(CarrierConfig(True, 3, 0, 0xFFFF), CarrierConfig(True, 0, 0, 0xFFFF)))
+    await dfe.load_streams(streams)
+    await bench.write_chain(lead, config)
+    await bench.harness.start_players([s.port for s in streams], repeat=True)
+    k0 = await dfe.commit()
+    strobe0 = dfe.first_accept(streams[0].port) - 3 * k0
+    first = strobe0 + LATENCY + 3 * k0 - CYCLE0
+    block = 1 << BLOCK_LOG2
+    # The first block whose every clock is at full scale, allowing 60 clocks for the filters
+    end = ((first + 60) // block + 2) * block - 1
+    while bench.harness.cycle() - CYCLE0 < end - 200:
+        await bench.harness.wait_cycles(min(4096, end - 200 - (bench.harness.cycle() - CYCLE0)))
+    status_before = await pa_status(bench, lead)
+    await dfe.record([lead, lead + 1], 400)
+    recording = await wide.collect_wide(dfe, lead)
+    status_after = await pa_status(bench, lead)
+
+    clocks = recording.first_cycle - CYCLE0 + np.arange(len(recording.valid))
+    got = recording.i + 1j * recording.q
+    ramp = np.array([16384 if c < end + 5 else max(16384 - FALL_STEP * (c - end - 4), 0) for c in clocks])
+    expected = ramped(np.full((len(clocks), 4), -32768 - 32768j), ramp)
+    wrong = np.flatnonzero(np.any(got != expected, axis=1))
+    expect(not len(wrong), f"{len(wrong)} clocks differ from a ramp that falls from the block end {end} + 5, first in "
+           f"clock {clocks[wrong[0]] if len(wrong) else None}: {format_row(got, wrong)}, expected "
+           f"{format_row(expected, wrong)}")
+    expect(not status_before["fault"], f"a fault before the block ended: {status_before}")
+    expect(status_after["fault"] and status_after["avg"] and not status_after["peak"],
+           f"PA_STATUS after the full-scale block {status_after}")
+    bench.log(f"block ending in clock {end}: full scale up to it, zero from clock {end + 8}, PA_STATUS {status_after}")
+
+
+def format_row(values, rows):
+    return wide.format_quad(values[rows[0]]) if len(rows) else "-"

@@ -22,6 +22,7 @@ TWO_CHAINS = [
     "queue_full_miss_w2",
     "mode_change_in_flight_w3",
     "partner_lut_import_refused_w4",
+    "average_block_sum_w9",
 ]
 FOUR_CHAINS = [
     "mixed_pairs_latency",
