@@ -409,7 +409,7 @@ async def commit_entry(bench, entries, changes, label):
     except DfeTestError as error:
         raise DfeTestError(f"{label}: {error}") from None
     for chain in entries:
-        config = changes.get(chain, entries[chain][-1][1])
+        config = changes[chain] if chain in changes else entries[chain][-1][1]
         entries[chain].append((k0, config))
     return k0
 
