@@ -7,6 +7,7 @@ from mtp_harness import sources
 
 # The two-chain build holds one pair, and the four-chain build serves the mixed pairs
 TWO_CHAINS = [
+    "wide_pair_bypass_smoke",
     "wide_cfr_random_lut_bit_exact",
     "wide_par_and_evm_targets",
     "latency_wide_and_normal",
