@@ -781,12 +781,13 @@ async def bank_switches_and_imports_in_traffic(dut):
     luts = [random_lut(bench.rng, spread=2500) for _ in range(2)]
     tables = [luts[0][0], luts[0][1], luts[1][0], luts[1][1]]
 
+    # The reset configuration selects bank 0, so bank 1 is filled and selected first
     await bench.enter_mode(1)
-    await wide.import_wide_pulse(dfe, lead, 0, pulses[0], wide.PULSE_HOST_BASE)
     await wide.import_wide_pulse(dfe, lead, 1, pulses[1], wide.PULSE_HOST_BASE + 0x2000)
     await bench.import_lut(lead, 1, tables[1])
-    await bench.write_chain(lead, ChainConfig(dpd=DpdConfig(bypass=True, lut_bank=1)))
+    await bench.write_chain(lead, ChainConfig(cfr=CfrConfig(pulse_bank=1), dpd=DpdConfig(bypass=True, lut_bank=1)))
     await dfe.commit()
+    await wide.import_wide_pulse(dfe, lead, 0, pulses[0], wide.PULSE_HOST_BASE)
     await bench.import_lut(lead, 0, tables[0], address=LUT_HOST_BASE + 0x1000)
 
     dpd = DpdConfig(bypass=False, lut_bank=0, branch_en=0xFF, cross_d=(1, 2, 3, 0), cross_e=(3, 0, 1, 2))
@@ -1166,7 +1167,10 @@ async def mode_change_in_flight_w3(dut):
     await bench.write_chain(lead, disabled(adapt.config[lead]))
     await dfe.commit()
     await bench.write_pairs(1)
-    status = await bench.refused_commit(REASON_MODE, lead, label="job in the engine after the disable")
+    engine = await dfe.read("ADAPT_STATUS")
+    busy = {name: bench.regs["ADAPT_STATUS"].decode(engine, name) for name in ("BUSY", "CHAIN", "STEP", "QUEUED")}
+    expect(busy["BUSY"] or busy["QUEUED"], f"no job in flight to refuse the change against: ADAPT_STATUS {busy}")
+    status = await bench.refused_commit(REASON_MODE, lead, label=f"job in the engine after the disable ({busy})")
     expect("JOB" in status["causes"] and "ENABLE" not in status["causes"],
            f"causes {status['causes']} right after the disable, expected JOB and no ENABLE")
     seen.append(status)
