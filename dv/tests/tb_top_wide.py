@@ -814,30 +814,37 @@ async def bank_switches_and_imports_in_traffic(dut):
     recording = await wide.collect_wide(dfe, lead)
     expect(3 * (entries[-1][0] - k0) + 3000 < 3 * length, "the last swap came too late in the stream")
 
-    # Each window against the model with the contents that each bank held during it
+    # A peak reads the contents its bank held when the peak's window began, and each window's
+    # LUT bank holds that window's contents throughout, so the CFR runs once with a contents
+    # version per peak and the predistorter once per window.
     schedule = schedule_from(entries)
     bounds = [k for k, _ in entries] + [k0 + length]
+    total = k0 + length + 300
+    pulse_versions = [np.stack([pulses[v] for v in version]) for version in contents]
+    window_of_sample = np.clip(np.searchsorted(6 * np.array(bounds[:-1]), np.arange(6 * total), side="right") - 1,
+                               0, None)
     report = []
     for index, version in enumerate(contents):
-        bank_pulses = np.stack([pulses[v] for v in version])
         bank_lut = np.stack([tables[v] for v in version])
-        model = wide.model_wide(streams, schedule, k0 + length + 300, bank_pulses, bank_lut)
+        model = wide.model_wide(streams, schedule, total, pulse_versions, bank_lut, version=window_of_sample)
         part = window(recording, strobe0, 3 * bounds[index], 3 * bounds[index + 1])
         compared = wide.compare_wide(part, model.quads, model.valid, strobe0,
                                      label=f"window {index} from strobe {bounds[index]}")
         report.append((bounds[index], compared))
         if index == 1:
-            mixed = mixed_clocks(recording, streams, entries, strobe0, bank_pulses, bank_lut, 3 * bounds[1])
+            mixed = mixed_clocks(recording, streams, entries, strobe0, pulse_versions, window_of_sample, bank_lut,
+                                 3 * bounds[1])
             expect(not mixed, f"clocks around the first LUT swap matching neither bank on all four samples: {mixed}")
     bench.log(f"(strobe, clocks bit-exact) per window {report}")
 
 
-def mixed_clocks(recording, streams, entries, strobe0, bank_pulses, bank_lut, swap, span=12):
+def mixed_clocks(recording, streams, entries, strobe0, pulse_versions, version, bank_lut, swap, span=12):
     """Clocks near a swap whose four samples are not all from the bank that the whole clock should use."""
     reference = {}
+    total = len(version) // 6
     for bank in (0, 1):
-        model = wide.model_wide(streams, schedule_from(forced_lut_bank(entries, bank)), entries[-1][0] + 300,
-                                bank_pulses, bank_lut)
+        model = wide.model_wide(streams, schedule_from(forced_lut_bank(entries, bank)), total, pulse_versions,
+                                bank_lut, version=version)
         reference[bank] = model.quads
     got = recording.i + 1j * recording.q
     index = recording.first_cycle + np.arange(len(got)) - strobe0 - LATENCY
@@ -1116,6 +1123,11 @@ async def reset_in_wide_traffic(dut):
 
 # W-3: a mode change meets a job, a capture, a trial and an import
 
+async def engine_state(bench):
+    word = await bench.dfe.read("ADAPT_STATUS")
+    return {name: bench.regs["ADAPT_STATUS"].decode(word, name) for name in ("BUSY", "CHAIN", "STEP", "QUEUED")}
+
+
 async def wait_idle(bench, max_clocks=600_000):
     """Poll until neither a job nor a capture runs or waits."""
     waited = 0
@@ -1159,25 +1171,42 @@ async def mode_change_in_flight_w3(dut):
         await bench.harness.wait_cycles(16)
     seen.append(await bench.refused_commit(REASON_MODE, lead, {"ENABLE", "JOB", "CAPTURE", "TRIAL"}, "job capturing"))
 
-    # The pair disabled while the job is in the engine: the job stays in flight until it ends
+    # The job in the engine, with the chain still enabled
     while bench.regs["CAP_STATUS"].decode(await dfe.read("CAP_STATUS"), "BUSY"):
         await bench.harness.wait_cycles(64)
+    engine = await engine_state(bench)
+    expect(engine["BUSY"] or engine["QUEUED"], f"the job left the engine at the end of its capture: {engine}")
+    seen.append(await bench.refused_commit(REASON_MODE, lead, {"ENABLE", "JOB", "TRIAL"}, "job in the engine"))
+
+    # The pair disabled. A job still in flight when the next commit is checked refuses it with
+    # JOB; one that the manager has already ended lets it through.
     await bench.write_pairs(0)
     await dfe.write("CH_ADAPT_CTRL", bench.regs["CH_ADAPT_CTRL"].encode(enable=0), lead)
     await bench.write_chain(lead, disabled(adapt.config[lead]))
     await dfe.commit()
     await bench.write_pairs(1)
-    engine = await dfe.read("ADAPT_STATUS")
-    busy = {name: bench.regs["ADAPT_STATUS"].decode(engine, name) for name in ("BUSY", "CHAIN", "STEP", "QUEUED")}
-    expect(busy["BUSY"] or busy["QUEUED"], f"no job in flight to refuse the change against: ADAPT_STATUS {busy}")
-    status = await bench.refused_commit(REASON_MODE, lead, label=f"job in the engine after the disable ({busy})")
-    expect("JOB" in status["causes"] and "ENABLE" not in status["causes"],
-           f"causes {status['causes']} right after the disable, expected JOB and no ENABLE")
-    seen.append(status)
-    waited = await wait_idle(bench)
+    before = await engine_state(bench)
+    error, _ = await dfe.commit_write()
+    status = await bench.commit_status()
+    after = await engine_state(bench)
+    if error:
+        expect(status["reason"] == REASON_MODE and "JOB" in status["causes"] and "ENABLE" not in status["causes"],
+               f"after the disable: refused with {status}, engine {before}, expected JOB and no ENABLE")
+        seen.append(status)
+        waited = await wait_idle(bench)
+        await bench.enter_mode(1, "after the job ended")
+    else:
+        expect(not (after["BUSY"] or after["QUEUED"]),
+               f"after the disable: commit accepted while a job runs (engine {before} before, {after} after)")
+        while bench.regs["COMMIT_STATUS"].decode(await dfe.read("COMMIT_STATUS"), "PENDING"):
+            pass
+        dfe.last_stamp = await dfe.read("COMMIT_STAMP")
+        waited = 0
+    end = await adapt.status(lead)
+    bench.log(f"after the disable: engine {before}, commit {'refused' if error else 'accepted'} ({status}), "
+              f"job end {end['end']}")
 
-    # Accepted once idle: banks invalid, baselines and trials gone, coefficients back to the identity
-    await bench.enter_mode(1, "after the job ended")
+    # The change taken: banks invalid, baselines and trials gone, coefficients back to the identity
     pulse_valid, lut_valid = await bench.bank_valid()
     expect(not pulse_valid & pair_bits(lead) and not lut_valid & pair_bits(lead),
            f"old banks valid after the change: pulse {pulse_valid:#x}, LUT {lut_valid:#x}")
@@ -1215,7 +1244,7 @@ async def mode_change_in_flight_w3(dut):
     await wide.wait_bank_valid(dfe, "LUT", lead, 1, max_cycles=40000)
     bench.harness.axi.r_latency = 4
     await bench.enter_mode(0, "back to normal mode")
-    bench.log(f"jobs {[str(r) for r in results]}; refusals {seen}; idle {waited} clocks after the disable")
+    bench.log(f"jobs {[str(r) for r in results]}; refusals {seen}; idle {waited} clocks after the change was refused")
     await adapt.finish()
 
 

@@ -217,23 +217,38 @@ class WideModel:
         return self.result.events()
 
 
-def model_wide(streams, schedule, total_strobes, pulses=None, lut=None):
+def model_wide(streams, schedule, total_strobes, pulses=None, lut=None, version=None):
     """Model a wide chain from the lead's two port streams.
 
     pulses holds the two banks as 509-tap wide pulses, or None with the CFR off throughout.
+    When the banks are rewritten during the run, pulses is a list of such pairs of banks and
+    version gives, for every wide composite sample, the entry that a peak there reads.
     """
     from dfe_env import chain_inputs
-    from mtp_model.wide import run_wide_chain
+    from mtp_model import cfr as cfr_model
+    from mtp_model import cfr_wide
+    from mtp_model.wide import RATIO, run_wide_chain, wide_back_end, wide_duc
+
+    def halves(banks):
+        split = [split_wide_pulse(pulse) for pulse in banks]
+        return np.stack([lead for lead, _ in split]), np.stack([partner for _, partner in split])
 
     carriers, valid = chain_inputs(streams, schedule, total_strobes)
-    banks = None
-    if pulses is not None:
-        halves = [split_wide_pulse(pulse) for pulse in pulses]
-        banks = (np.stack([lead for lead, _ in halves]), np.stack([partner for _, partner in halves]))
-    result = run_wide_chain(carriers, schedule, lut=lut, valid=valid, pulses=banks)
-    quads = (result.dac_i + 1j * result.dac_q).reshape(-1, SAMPLES_PER_CLOCK)
-    return WideModel(quads, result.dac_valid, result.s_i + 1j * result.s_q, result.c_i + 1j * result.c_q,
-                     result.cfr, result)
+    if version is None:
+        banks = None if pulses is None else halves(pulses)
+        result = run_wide_chain(carriers, schedule, lut=lut, valid=valid, pulses=banks)
+        quads = (result.dac_i + 1j * result.dac_q).reshape(-1, SAMPLES_PER_CLOCK)
+        return WideModel(quads, result.dac_valid, result.s_i + 1j * result.s_q, result.c_i + 1j * result.c_q,
+                         result.cfr, result)
+
+    _, _, _, s_i, s_q, _ = wide_duc(carriers, schedule, valid)
+    settings = cfr_model.CfrSettings.from_schedule(schedule, len(s_i), ratio=RATIO)
+    cfr_result = cfr_wide.run_cfr_wide(s_i, s_q, settings, [halves(banks) for banks in pulses], version)
+    back = wide_back_end(cfr_result.y_i, cfr_result.y_q, schedule, lut)
+    quads = (back[6] + 1j * back[7]).reshape(-1, SAMPLES_PER_CLOCK)
+    clocks = len(s_i) // 2
+    enabled = schedule.field(lambda c: c.enable, schedule.segment_of_strobe(np.arange(clocks) // 3)).astype(bool)
+    return WideModel(quads, enabled, s_i + 1j * s_q, cfr_result.y_i + 1j * cfr_result.y_q, cfr_result, None)
 
 
 @dataclass
