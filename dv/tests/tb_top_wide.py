@@ -1408,6 +1408,37 @@ def format_row(values, rows):
     return wide.format_quad(values[rows[0]]) if len(rows) else "-"
 
 
+# W-8: a window of 0 on a wide stage
+
+WINDOW_ZERO_CFR = CfrConfig(stages=2, thresholds=(8000, 7500, 0), win_half=(0, 0, 0), clip_enable=False, pulse_bank=1)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def window_zero_w8(dut):
+    """Stages with win_half 0 on a wide chain qualify peaks as with a window of one sample, bit-exact with the counters."""
+    bench = WideBench(dut, seed=78)
+    await bench.start()
+    lead = 0
+    pulse = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE))
+    pulses = np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse])
+    await enter_wide_with_tables(bench, lead, pulses)
+    config = wide_config(LAYOUT_WIDE, WINDOW_ZERO_CFR)
+    streams, _ = wide_streams(lead, LAYOUT_WIDE, 2100, symbols=1)
+    length = len(streams[0].samples)
+    k0, strobe0 = await bench.play([lead, lead + 1], {lead: config}, {lead: streams}, 3 * length - 3)
+    recording = await wide.collect_wide(bench.dfe, lead)
+
+    model = wide.model_wide(streams, schedule_from([(k0, config)]), k0 + length + 300, pulses)
+    compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="window 0")
+    stages = model.cfr.stages[: WINDOW_ZERO_CFR.stages]
+    both = [int(np.count_nonzero(np.diff(stage.peaks // 2) == 0)) for stage in stages]
+    expect(min(len(stage.peaks) for stage in stages) > 0 and not any(both),
+           f"peaks per stage {[len(stage.peaks) for stage in stages]}, clocks with two peaks {both}")
+    seen = await check_counters(bench.dfe, lead, {"cfr_miss": model.cfr.miss_counts}, "window 0")
+    bench.log(f"{compared} clocks bit-exact; peaks per stage {[len(stage.peaks) for stage in stages]}, "
+              f"misses {model.cfr.miss_counts}; counters {seen}")
+
+
 # Smoke case of the integrated top: CFR off, predistorter bypassed
 
 FS_WIDE = 737.28e6

@@ -24,6 +24,7 @@ TWO_CHAINS = [
     "mode_change_in_flight_w3",
     "partner_lut_import_refused_w4",
     "average_block_sum_w9",
+    "window_zero_w8",
 ]
 FOUR_CHAINS = [
     "mixed_pairs_latency",
