@@ -897,8 +897,7 @@ Readings of the specification
 * With L = 127 a generator whose last peak was at sample n' is free for a peak at n when
   n - n' >= 255, which is its pulse ending before sample n - 127. With a shorter pulse it is
   free when its last occupied sample is below n - 127 + i0 and its last peak was due at least
-  23 clocks earlier. The second condition comes from the wide section, which calls it the
-  normal-mode rule, and the model applies it in both modes.
+  23 clocks earlier.
 * A disabled stage qualifies no peak, so it raises no miss event.
 * A peak near sample 0 plays only the taps that land on sample 0 or later.
 * A peak reads the bank contents written before the commit that applies to its sample. The
@@ -1120,20 +1119,15 @@ the lead's stage sees all four samples and its ramp scales both ports, while the
 stage takes the lead's fields, keeps summing its own two samples, has its causes held at zero
 and drives its PA pins inactive. The block sum is a Python integer, so it never wraps. ``commit_rules`` models the
 commit and import checks of the configuration unit on whole structs: the mode change with its
-causes, the effective slices, the bank invalidation of an accepted change, the partner's LUT
-validity following the lead, and the refusals of imports and job requests for a wide partner.
+causes, the refusal of adaptation on a wide lead, the effective slices, the bank invalidation
+of an accepted change, the partner's LUT validity following the lead, a wide pulse bank that
+needs both halves imported, and the refusals of imports and job requests for a wide partner.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * When different chains fail reasons 2 and 3 of a commit, the model reports the lowest failing
   chain, with reason 2 if that chain fails both.
-* The example of the configuration unit names BANK_VALID bits 0, 1, 8 and 9 after its pulse and
-  LUT imports. With bit 2 * chain + bank the rules give bits 0, 2, 8 and 10, and the model test
-  checks those.
-* The same example leaves ``adapt.enable`` of chain 0 set when it disables the chains, which
-  refuses its later LUT import with reason 2. The model test clears ``adapt.enable`` with the
-  disable.
 
 Model tests
 ~~~~~~~~~~~
@@ -1178,11 +1172,18 @@ test                                                check
                                                     in wide clocks only
 ``test_partner_block_sum_runs_on_*``                the partner's own detector keeps summing under
                                                     the lead's fields while wide
+``test_full_scale_blocks_latch_both_*``             W = 15 full-scale blocks: a wide sum of exactly
+                                                    2^48, and both halves latch in the clock after
+                                                    the first normal one
 ``test_entering_wide_mode_follows_the_examples``    the configuration unit's example, step by step
 ``test_leaving_wide_mode_*``                        the partner's own enable blocks the way back
 ``test_mode_change_causes_per_chain``               each cause on each chain of the pair
 ``test_partner_of_a_wide_pair_follows_the_lead``    job requests, imports and LUT validity of the
                                                     partner
+``test_wide_lead_may_not_adapt``                    reason 5 on the lead's own ``adapt.enable``,
+                                                    never on the partner's
+``test_wide_pulse_bank_needs_both_halves_``         the example of one half imported: bank 0 stays
+``imported``                                        out of use until the other half is imported
 ==================================================  ================================================
 
 The wide DUC image rejection, passband ripple and NCO spur figures measured by these tests:
