@@ -676,10 +676,11 @@ case                                      check
 ``mode_change_starts_clean``              both chains busy with CFR and eight branches in normal
                                           mode, then wide as early as the rules allow: the first
                                           wide clocks equal a model started from reset
-``bank_switches_and_imports_in_traffic``  three swaps of pulse and LUT banks, each idle bank
-                                          re-imported at once while it drains: every window
-                                          bit-exact with the contents of that time, and around a
-                                          swap every clock all from one LUT bank on both ports
+``bank_switches_and_imports_in_traffic``  three swaps of pulse and LUT banks, each bank re-imported
+                                          right after the swap that leaves it, while it drains:
+                                          every window bit-exact with a model in which each peak
+                                          reads the contents of its own window, and around a swap
+                                          every clock all from one LUT bank on both ports
 ``pa_fault_lead_pin``                     the lead's pin mid-traffic: the four samples of a clock
                                           follow the ramp of the fault timing table, zero within
                                           16 clocks, pins and PA_STATUS as specified
@@ -695,14 +696,26 @@ case                                      check
                                           counted from the model's peaks are above zero and
                                           EVT_CFR_MISS0 equals the model (W-2)
 ``mode_change_in_flight_w3``              after an update on chain 0: refusals with TRIAL, JOB and
-                                          CAPTURE, JOB right after the pair is disabled, and
-                                          IMPORT during a slow import; after the change the
-                                          baselines, trials and coefficients cleared and old banks
-                                          refused until new imports (W-3)
+                                          CAPTURE during a job's capture, with TRIAL and JOB while
+                                          it is in the engine, with JOB after the pair is disabled
+                                          if the engine still shows the job, and with IMPORT during
+                                          a slow import; after the change the baselines, trials
+                                          and coefficients cleared and old banks refused until new
+                                          imports (W-3)
 ``partner_lut_import_refused_w4``         LUT imports to both banks of the partner and a
                                           coefficient import refused with IMP REASON 4 and no AXI
                                           read, a pulse import to the partner accepted, the
                                           output bit-exact on the lead's bank (W-4)
+``average_block_sum_w9``                  every sample at (-32768, -32768) for a whole block of
+                                          2^15 clocks: the block sum of 2^48 raises the average
+                                          event, the ramp falls from the block end + 5 and
+                                          PA_STATUS shows the average cause alone (W-9)
+``window_zero_w8``                        two stages with ``win_half`` 0 on the wide chain,
+                                          bit-exact with the model's window of one sample, at
+                                          most one peak a clock, miss counters equal
+``wide_pair_bypass_smoke``                CFR off and the predistorter bypassed: both ports carry
+                                          the wide stream, the gap between the carriers at most
+                                          -50 dB
 ========================================  ==========================================================
 
 Mutants
