@@ -1439,6 +1439,108 @@ async def window_zero_w8(dut):
               f"misses {model.cfr.miss_counts}; counters {seen}")
 
 
+# W-10: a wide pulse bank goes on air only with both halves from one pulse
+
+REASON_WIDE_ADAPT = 5
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def wide_pulse_halves_w10(dut):
+    """A new pulse's odd taps alone make bank 0 unusable; with its even taps too it plays exactly."""
+    bench = WideBench(dut, seed=79)
+    await bench.start()
+    dfe = bench.dfe
+    lead, partner = 0, 1
+    old = wide.design_wide_pulse(pulse_bands(LAYOUT_OTHER))
+    new = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE))
+    on_air = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE), taps=401)
+    await enter_wide_with_tables(bench, lead, np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), on_air]))
+    first = wide_config(LAYOUT_WIDE, replace(LAYOUT_CFR, pulse_bank=1))
+    streams, _ = wide_streams(lead, LAYOUT_WIDE, 2200, symbols=2)
+    length = len(streams[0].samples)
+    k0, strobe0 = await bench.play([lead, lead + 1], {lead: first}, {lead: streams}, 3 * length - 3)
+    await wide.import_wide_pulse(dfe, lead, 0, old, wide.PULSE_HOST_BASE + 0x8000)
+    pulse_valid, _ = await bench.bank_valid()
+    expect(pulse_valid & 0b0101 == 0b0101, f"bank 0 of both halves not valid after the old pulse: {pulse_valid:#x}")
+
+    # The partner's half of the new pulse, read slowly so the bits can be seen during the import
+    even, odd = wide.split_wide_pulse(new)
+    bench.harness.axi.r_latency = 1500
+    dfe.harness.axi.write_bytes(wide.PULSE_HOST_BASE + 0xC000, cfr_table(odd))
+    error, reason = await bench.import_start(wide.IMPORT_PULSE, partner, 0, wide.PULSE_HOST_BASE + 0xC000)
+    expect(not error, f"the partner's pulse import refused with REASON {reason}")
+    during, _ = await bench.bank_valid()
+    await wide.wait_bank_valid(dfe, "PULSE", partner, 0, max_cycles=60000)
+    bench.harness.axi.r_latency = 4
+    after, _ = await bench.bank_valid()
+    expect(not during & 0b0101, f"bank 0 bits during the partner's import: {during:#x}, expected both clear")
+    expect(after & 0b0101 == 0b0100, f"bank 0 bits after the partner's import: {after:#x}, expected bit 2 only")
+    second = wide_config(LAYOUT_WIDE, replace(LAYOUT_CFR, pulse_bank=0))
+    await bench.write_chain(lead, second)
+    await bench.refused_commit(REASON_PULSE_BANK, lead, label="bank 0 with one half of the new pulse")
+
+    # The lead's half, then the switch
+    await wide.import_pulse_bank(dfe, lead, 0, even, wide.PULSE_HOST_BASE + 0xD000)
+    done, _ = await bench.bank_valid()
+    expect(done & 0b0101 == 0b0101, f"bank 0 bits after both halves: {done:#x}")
+    k1 = await dfe.commit()
+    recording = await wide.collect_wide(dfe, lead)
+    schedule = schedule_from([(k0, first), (k1, second)])
+    model = wide.model_wide(streams, schedule, k0 + length + 300, np.stack([new, on_air]))
+    compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="new pulse on bank 0")
+    after_switch = [int((stage.peaks[stage.generator >= 0] >= 6 * k1).sum()) for stage in model.cfr.stages]
+    expect(min(after_switch) > 0, f"no peak played from bank 0 after the switch: {after_switch}")
+    bench.log(f"BANK_VALID.PULSE during {during:#x}, after the partner {after:#x}, after both {done:#x}; "
+              f"{compared} clocks bit-exact, peaks after the switch {after_switch}")
+
+
+def cfr_table(bank):
+    from mtp_model import cfr
+
+    return cfr.pulse_table_bytes(bank)
+
+
+# W-6: the lead of a wide pair never adapts
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def wide_lead_adapt_refused_w6(dut):
+    """adapt.enable on the lead refuses a mode change and a commit of a wide pair with REASON 5, and nothing changes."""
+    bench = WideBench(dut, seed=80)
+    await bench.start()
+    dfe = bench.dfe
+    lead = 0
+    adapt_on = bench.regs["CH_ADAPT_CTRL"].encode(enable=1, mu=8)
+    adapt_off = bench.regs["CH_ADAPT_CTRL"].encode(enable=0, mu=8)
+    outcomes = []
+
+    # Normal mode, chain 0 idle and disabled with adapt.enable set: the mode change is refused
+    await dfe.write("CH_ADAPT_CTRL", adapt_on, lead)
+    await bench.write_pairs(1)
+    outcomes.append(await bench.refused_commit(REASON_WIDE_ADAPT, lead, label="wide with adapt.enable on the lead"))
+    pending = bench.regs["COMMIT_STATUS"].decode(await dfe.read("COMMIT_STATUS"), "PENDING")
+    expect(not pending and await dfe.read("COMMIT_STAMP") == 0, "a refused commit left a pending struct or a stamp")
+    await dfe.write("CH_ADAPT_CTRL", adapt_off, lead)
+    await bench.enter_mode(1, "wide with adapt.enable clear")
+
+    # Wide, enabled with an imported LUT: setting adapt.enable is refused, and the output goes on
+    lut = random_lut(bench.rng, spread=1000)
+    await bench.import_lut(lead, 1, lut[1])
+    config = wide_config(LAYOUT_WIDE, dpd=DpdConfig(bypass=False, lut_bank=1, branch_en=0x0F))
+    streams, _ = wide_streams(lead, LAYOUT_WIDE, 2300, symbols=1)
+    length = len(streams[0].samples)
+    k0, strobe0 = await bench.play([lead, lead + 1], {lead: config}, {lead: streams}, 3 * length - 3)
+    await dfe.write("CH_ADAPT_CTRL", adapt_on, lead)
+    outcomes.append(await bench.refused_commit(REASON_WIDE_ADAPT, lead, label="adapt.enable on a wide lead"))
+    await dfe.write("CH_ADAPT_CTRL", adapt_off, lead)
+    await dfe.write("CH_OUT_GAIN", 12000, lead)
+    k1 = await dfe.commit()
+    recording = await wide.collect_wide(dfe, lead)
+    schedule = schedule_from([(k0, config), (k1, replace(config, out_gain=12000))])
+    model = wide.model_wide(streams, schedule, k0 + length + 300, None, lut)
+    compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="wide after the refusal")
+    bench.log(f"refusals {outcomes}; {compared} clocks bit-exact across the refused and the accepted commit")
+
+
 # Smoke case of the integrated top: CFR off, predistorter bypassed
 
 FS_WIDE = 737.28e6

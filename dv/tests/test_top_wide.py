@@ -25,6 +25,8 @@ TWO_CHAINS = [
     "partner_lut_import_refused_w4",
     "average_block_sum_w9",
     "window_zero_w8",
+    "wide_pulse_halves_w10",
+    "wide_lead_adapt_refused_w6",
 ]
 FOUR_CHAINS = [
     "mixed_pairs_latency",
