@@ -713,6 +713,16 @@ case                                      check
 ``window_zero_w8``                        two stages with ``win_half`` 0 on the wide chain,
                                           bit-exact with the model's window of one sample, at
                                           most one peak a clock, miss counters equal
+``wide_pulse_halves_w10``                 the odd taps of a new pulse imported alone into bank 0
+                                          of the partner clear bits 0 and 2 of BANK_VALID during
+                                          the import and set only bit 2 after it, a commit of bank
+                                          0 with stages on is refused with REASON 2, and after the
+                                          lead's even taps the switch plays the new pulse
+                                          bit-exact (W-10)
+``wide_lead_adapt_refused_w6``            ``adapt.enable`` on the lead refuses a mode change and a
+                                          commit of a wide pair with REASON 5, CHAIN 0 and no
+                                          pending struct, and the wide output stays bit-exact
+                                          across the refusal (W-6)
 ``wide_pair_bypass_smoke``                CFR off and the predistorter bypassed: both ports carry
                                           the wide stream, the gap between the carriers at most
                                           -50 dB
