@@ -614,6 +614,120 @@ the registers of chains 1 to 3 are unmapped, that an import to an absent chain i
 that only chain 0's underflow bits can set, that a write in the first cycle out of reset
 lands, and a capture of chain 0 exported over AXI and compared with the capture model.
 
+Wide pairs
+----------
+
+``dv/tests/test_top_wide.py`` runs the 400 MHz mode on the two-chain build (``NumChains`` = 2,
+``rtl/mtp_dfe_2ch.f``), whose only pair is chains 0 and 1, and the mixed-pair case on the
+four-chain build. The harness is the same. The lead's and the partner's DAC recorders start on
+their own first valid clock, and ``jesd_transport.join_wide`` joins the two recordings into four
+samples a clock, the lead's ``s0`` and ``s1`` then the partner's, after checking that both
+start in the same clock and that their valids agree in every clock. ``frame_wide_recording``
+frames those four samples on a link with S = 4, so a frame of 16 octets carries I of samples 0
+to 3 and then Q of samples 0 to 3, and the bit-exact case deframes it on 2, 4 and 8 lanes with
+separate code.
+
+The model is ``mtp_model.wide.run_wide_chain`` for a wide chain and ``mtp_model.wide.run_pair``
+for a pair across mode changes. ``dv/tests/wide_env.py`` feeds them the lead's two port streams
+and compares every recorded clock with model clock m = cycle - strobe 0 - 688, all four
+samples at once. The test pulses are designed at 737.28 Msps with 509 taps (a sinc per carrier
+moved to its offset, a Kaiser window of beta 6 and the centre tap 254 at 32767), split into the
+even taps for the lead's bank and the odd taps for the partner's, and imported into both
+halves. A LUT is imported into the lead alone. The odd DAC samples of a wide chain are the CFR
+output delayed by four wide samples (z[2w + 1] = s[w - 4]), so with the predistorter in bypass
+and unity output gain the PAR and EVM are measured on the CFR output itself. The carriers are
+taken back to 122.88 Msps with the NCO phase of wide sample 6 * k0 + i set to i * fcw, a
+601-tap low-pass filter and decimation by six. ``dv/tests/test_wide_env.py`` checks these
+helpers on model data with no simulator.
+
+========================================  ==========================================================
+case                                      check
+========================================  ==========================================================
+``wide_cfr_random_lut_bit_exact``         carriers at -150 and +150 MHz, three stages with the
+                                          stress settings and the clipper, a random LUT on all
+                                          eight branches: both ports bit-exact, played peaks on
+                                          both lanes in every stage (W-1), the lead's miss, clip
+                                          and saturation counters equal to the model and the
+                                          partner's at zero, the partner's carrier ports
+                                          accepting nothing while random samples are offered
+``wide_par_and_evm_targets``              the same carriers with the settings of the normal
+                                          two-carrier case: PAR at 0.01 % CCDF of at most 7.0 dB
+                                          over 131,000 composite samples and EVM of at most 3 %
+                                          per carrier, equalized with the path without CFR
+``latency_wide_and_normal``               the pair normal, wide and normal again: every clock of
+                                          both ports equal to the model, 688 clocks measured in
+                                          each segment and the first valid clock at t + 688
+``mixed_pairs_latency``                   four-chain build, pair 0 wide and chains 2 and 3
+                                          normal, enabled by one commit: every port bit-exact at
+                                          688 clocks with the same first valid clock
+``wide_image_rejection_and_nco_spurs``    a tone at +159.54 MHz: DUC images at least 60 dB and
+                                          the stated figure of the wide class 3 set down, the
+                                          half-band image at its stated figure, every other spur
+                                          at most -80 dBc
+``wide_layout_change``                    a new layout with its pulse imported mid-stream into
+                                          the idle bank of both halves, bit-exact across the
+                                          commit, with peaks played after it
+``mode_change_rules``                     REASON 4 with CHAIN and MODE_CAUSE ENABLE while a chain
+                                          is enabled, in the commit that disables it, in one that
+                                          enables it and when leaving with the partner's own
+                                          enable set; nothing changes on a refusal; after a change
+                                          every bank of the pair invalid, old banks refused with
+                                          REASON 2 and 3, a LUT import to the partner refused
+``mode_change_starts_clean``              both chains busy with CFR and eight branches in normal
+                                          mode, then wide as early as the rules allow: the first
+                                          wide clocks equal a model started from reset
+``bank_switches_and_imports_in_traffic``  three swaps of pulse and LUT banks, each bank re-imported
+                                          right after the swap that leaves it, while it drains:
+                                          every window bit-exact with a model in which each peak
+                                          reads the contents of its own window, and around a swap
+                                          every clock all from one LUT bank on both ports
+``pa_fault_lead_pin``                     the lead's pin mid-traffic: the four samples of a clock
+                                          follow the ramp of the fault timing table, zero within
+                                          16 clocks, pins and PA_STATUS as specified
+``over_power_each_half``                  a threshold first crossed on a lead sample, then (after
+                                          a reset) on a partner sample: zero within 16 clocks of
+                                          the sample leaving the predistorter
+``partner_pin_ignored``                   the partner's pin high for 600 clocks changes no sample,
+                                          pin, status or interrupt
+``reset_in_wide_traffic``                 ports closed in reset, a PAIR_CTRL write in the first
+                                          clock out of reset without a wait, reset values, and a
+                                          bit-exact restart in wide mode
+``queue_full_miss_w2``                    half length 7 and a window of 0: the queue-full drops
+                                          counted from the model's peaks are above zero and
+                                          EVT_CFR_MISS0 equals the model (W-2)
+``mode_change_in_flight_w3``              after an update on chain 0: refusals with TRIAL, JOB and
+                                          CAPTURE during a job's capture, with TRIAL and JOB while
+                                          it is in the engine, with JOB after the pair is disabled
+                                          if the engine still shows the job, and with IMPORT during
+                                          a slow import; after the change the baselines, trials
+                                          and coefficients cleared and old banks refused until new
+                                          imports (W-3)
+``partner_lut_import_refused_w4``         LUT imports to both banks of the partner and a
+                                          coefficient import refused with IMP REASON 4 and no AXI
+                                          read, a pulse import to the partner accepted, the
+                                          output bit-exact on the lead's bank (W-4)
+``average_block_sum_w9``                  every sample at (-32768, -32768) for a whole block of
+                                          2^15 clocks: the block sum of 2^48 raises the average
+                                          event, the ramp falls from the block end + 5 and
+                                          PA_STATUS shows the average cause alone (W-9)
+``window_zero_w8``                        two stages with ``win_half`` 0 on the wide chain,
+                                          bit-exact with the model's window of one sample, at
+                                          most one peak a clock, miss counters equal
+``wide_pulse_halves_w10``                 the odd taps of a new pulse imported alone into bank 0
+                                          of the partner clear bits 0 and 2 of BANK_VALID during
+                                          the import and set only bit 2 after it, a commit of bank
+                                          0 with stages on is refused with REASON 2, and after the
+                                          lead's even taps the switch plays the new pulse
+                                          bit-exact (W-10)
+``wide_lead_adapt_refused_w6``            ``adapt.enable`` on the lead refuses a mode change and a
+                                          commit of a wide pair with REASON 5, CHAIN 0 and no
+                                          pending struct, and the wide output stays bit-exact
+                                          across the refusal (W-6)
+``wide_pair_bypass_smoke``                CFR off and the predistorter bypassed: both ports carry
+                                          the wide stream, the gap between the carriers at most
+                                          -50 dB
+========================================  ==========================================================
+
 Mutants
 -------
 
