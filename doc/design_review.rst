@@ -489,3 +489,101 @@ in simulation before it was fixed, and each new test fails on the RTL before the
      - cfg unit test ``adaptation_start_needs_valid_bank``, top-level
        ``adaptation_start_on_invalid_bank_refused`` and ``owned_bank_after_bypass_cleared``,
        assertion ``a_owned_bank_valid``
+
+400 MHz mode review
+-------------------
+
+The 400 MHz mode changes the architecture, so its plan and then its specification were
+reviewed the same way, each by one reviewer who had only the requirements and the text under
+review. W-1 to W-5 were found in the plan and W-6 to W-10 in the specification of the mode
+(:doc:`spec/wide`). W-5 concerns the feedback of a block with a wide pair, which is not built
+yet, so its test does not exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W-1
+     - A peak on lane 1 at wide sample 2m + 1 started the partner's generator two clocks
+       early, so every odd tap of half the wide pulses landed four samples early.
+     - high
+     - The partner plays each bank index one clock after the lead for a lane-1 peak. A
+       generator pair is free only when both halves are, and both halves latch the bank at
+       allocation.
+     - unit tests ``tb_cfr_stage_wide`` (cfr_stage) and ``tb_cfr_tb_wide`` (cfr_tb), bit-exact
+       with peaks on both lanes, and ``test_ref_wide`` (placement against a direct
+       convolution); top-level
+       ``wide_cfr_random_lut_bit_exact`` and ``wide_par_and_evm_targets``
+   * - W-2
+     - A generator was held from detection through the whole 255-tap span, so a short pulse
+       freed nothing and the peak rate of a 400 MHz signal sent misses to the clipper.
+     - high
+     - Each pulse bank has a length, and a qualified peak waits in a queue beside the main
+       path and takes a generator only when its first row is due. A full queue or no free
+       generator at that clock is a counted miss.
+     - cfr_stage unit tests ``generator_busy_time``, ``queue_full`` and ``late_peaks``;
+       top-level ``queue_full_miss_w2`` and ``wide_par_and_evm_targets``
+   * - W-3
+     - A mode change left the old tables and a running job of the partner live, so lanes 2
+       and 3 read a table of the other mode and a job later wrote a bank they read.
+     - high
+     - A change of ``wide`` is refused with REASON 4 and its cause in MODE_CAUSE while
+       either chain is enabled or has a job, capture, trial or import in flight. An accepted
+       change clears both chains' coefficients, last good banks and baselines, and marks
+       every LUT and pulse bank of both halves invalid, in both directions.
+     - cfg unit test ``tb_cfg_wide`` (``mode_change_refusals``, ``mode_change_clears``,
+       ``mode_change_waits_for_job``); coef unit test ``mode_change_clear``; top-level
+       ``mode_change_rules``, ``mode_change_in_flight_w3`` and ``mode_change_starts_clean``
+   * - W-4
+     - An LUT import to the partner of a wide pair passed every check and wrote the bank
+       that lanes 2 and 3 read.
+     - high
+     - LUT and coefficient imports to the partner are refused with IMP_STATUS REASON 4, and
+       every check of a partner's bank uses the lead's live state.
+     - cfg unit test ``wide_imports``; top-level ``partner_lut_import_refused_w4``; proof
+       ``lut_banks`` on a wide pair
+   * - W-5
+     - A normal chain in a block with a wide pair got feedback at 0, 0.5, 2 and 2.5 sample
+       spacing from the four-sample receiver.
+     - high
+     - The feedback rate is a block-wide field, and at four samples a clock a normal
+       chain's feedback passes a half-band decimator by two.
+     - not built yet; a wide chain does not adapt in this release (REASON 5)
+   * - W-6
+     - A disabled lead with ``adapt.enable`` set could be made wide, and a later commit that
+       enabled it started adaptation on a wide chain, which fits updates to half the stream.
+     - medium
+     - A commit that leaves a wide lead with ``adapt.enable`` set is refused with REASON 5.
+     - cfg unit test ``mode_change_refusals``; top-level ``wide_lead_adapt_refused_w6``
+   * - W-7
+     - Clips of an old-mode pulse tail reached the clipper after the mode-change marker and
+       were counted on the chain of the new mode.
+     - low
+     - Each event switches its counting mode when the marker reaches the unit that raises
+       it, so every event counts by the mode of its own sample.
+     - cfg unit test ``events_across_a_mode_change``, which a deliberate test bug on a copy
+       makes fail
+   * - W-8
+     - A wide stage with ``win_half`` = 0 and two candidates in one clock dropped the second
+       without a miss.
+     - low
+     - A ``win_half`` of 0 acts as 1 in wide mode, so a clock never has two candidates.
+     - cfr_stage unit test ``wide_window_edge``; top-level ``window_zero_w8``
+   * - W-9
+     - The average block sum of a wide chain reaches exactly 2^48 at full scale and wrapped
+       a 48-bit accumulator to zero.
+     - low
+     - The block sum has 49 bits, and the range of ``avg_window_log2`` is stated.
+     - out unit test ``full_scale_blocks``; top-level ``average_block_sum_w9``
+   * - W-10
+     - Software imported only the partner's odd taps into a bank, both halves read valid,
+       and a commit put a mix of two pulses on air.
+     - medium
+     - A pulse import into a bank of a wide pair marks that bank invalid in both halves
+       until both halves have been imported again.
+     - cfg unit test ``wide_imports``; top-level ``wide_pulse_halves_w10``

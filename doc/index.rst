@@ -17,6 +17,7 @@ Metope-DFE
    spec/adaptation
    spec/align
    spec/engine
+   spec/wide
    verification
    implementation
    test_plan

@@ -7,8 +7,10 @@ on one parallel port per chain, and the block moves capture data and tables to a
 memory as an AXI4 manager. The arithmetic of the transmit path is in :doc:`spec/transmit`,
 and the register map is in :doc:`registers`.
 
-The top level is ``mtp_dfe`` with parameter ``NumChains`` (4 in the shipped build, 1 in the
-reduced build). Port widths below are for ``NumChains`` = 4.
+The top level is ``mtp_dfe`` with parameter ``NumChains`` (4 in the shipped build, 2 and 1
+in the reduced builds). Port widths below are for ``NumChains`` = 4. Chains 2k and 2k + 1
+form pair k, which can run as one wide chain in the 400 MHz mode (:doc:`spec/wide`), so the
+four-chain build has two pairs, the two-chain build one, and the one-chain build none.
 
 Ports
 -----
@@ -167,6 +169,34 @@ eight octets are dealt out over L lanes with F = 8 / L octets per lane, the firs
 frame 12 34 9A BC 56 78 FF FE. On four lanes (F = 2), lane 0 sends 12 34, lane 1 9A BC,
 lane 2 56 78 and lane 3 FF FE.
 
+Ports of a wide pair
+--------------------
+
+A wide pair drives one carrier stream at twice the rate over the ports of both its chains, as
+follows. Every other port works as in normal mode, and the latency from a carrier port to
+both DAC ports is the 688 clocks of normal mode.
+
+=================================  ===========================================================
+port                               wide pair k (lead 2k, partner 2k + 1)
+=================================  ===========================================================
+``car_tdata``, ``car_tvalid``      the lead's two ports carry the wide chain's two carriers.
+                                   The partner's two ports are ignored.
+``car_tready``                     the lead's ports as in normal mode, on every strobe of an
+                                   active carrier. The partner's stay low.
+``dac_data``, ``dac_valid``        the lead's port carries wide samples 4m (``s0``) and
+                                   4m + 1 (``s1``) of clock m, the partner's 4m + 2 and
+                                   4m + 3. Both valids are equal in every clock.
+``pa_en``, ``pa_ramp``             the lead's pins drive the wide chain's PA. The partner's
+                                   ``pa_en`` is low and its ``pa_ramp`` is 0.
+``pa_fault``                       the lead's pin protects the wide chain. The partner's pin is
+                                   ignored.
+=================================  ===========================================================
+
+The JESD204 transport of a wide pair carries the four samples of a clock in the order lead
+``s0``, lead ``s1``, partner ``s0``, partner ``s1``. The testbench model takes them as one
+frame of M = 2 converters and S = 4 samples, I0 to I3 and then Q0 to Q3, dealt over the lanes
+as in normal mode.
+
 Feedback and observation select
 -------------------------------
 
@@ -217,8 +247,9 @@ that scales the chain's output (16384 is unity), and ``pa_en`` is high while the
 enabled, no fault is latched and R is above zero or rising. ``pa_fault`` is asynchronous and
 is synchronized inside the block. A fault at the pin, or an over-power event of the chain's
 peak or average detector, latches the chain's fault and ramps R to zero, so the chain's DAC
-output is zero within 32 clocks (64 samples) of the pin changing or of the over-power sample
-leaving the predistorter. ``pa_en`` then falls and the ``PA_FAULT`` interrupt status of the
+output is zero within 64 samples of the pin changing or of the over-power sample leaving the
+predistorter. That is 32 clocks in normal mode and 16 in wide mode, and the block takes 9
+clocks from the pin, 15 from a peak and 16 from an average over-power in both modes. ``pa_en`` then falls and the ``PA_FAULT`` interrupt status of the
 chain is set. Output resumes only after software writes ``PA_CLEAR``. The exact ramp and
 detector arithmetic is in :doc:`spec/transmit`, section Output stage.
 
