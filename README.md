@@ -8,7 +8,7 @@ DAC port with two samples per clock. One observation path captures the reference
 of one chain at a time into a shared capture memory. Time alignment, an adaptation engine with
 a single-precision Cholesky solver and a coefficient manager turn each capture into a damped,
 checked LUT update for that chain, and software can export captures and import tables over
-AXI4.
+AXI4. Two chains of a pair can also run as one 400 MHz chain at twice the sample rate.
 
 ```
  carrier AXIS x2 --> DUC --> CFR (3 stages + clipper) --> HB x2 --> DPD --> OUT --> DAC port
@@ -23,8 +23,11 @@ AXI4.
                                   ADAPT (basis, Gram, Cholesky) --> COEF (judge, damp, LUT)
 ```
 
-This is release 1.1 of the block (`CHANGELOG.md`). Every unit runs at the top level, and the
-carrier-to-DAC latency is 688 clocks in every mode the tests run. `doc/known_issues.rst` lists
+This is release 1.1 of the block with the transmit path of the 400 MHz mode added
+(`CHANGELOG.md`). Every unit runs at the top level, and the carrier-to-DAC latency is 688
+clocks in every mode the tests run. A wide chain of the 400 MHz mode runs with an imported LUT
+or with the predistorter bypassed: its capture and adaptation are not built yet, and a commit
+that enables adaptation on it is refused. `doc/known_issues.rst` lists
 what is not measured or not met, with the reason for each. The release sign-off is not
 complete: several modules are in no passing layout, and the gate-level checks ran unit by unit
 (`doc/implementation.rst`).
@@ -42,8 +45,9 @@ complete: several modules are in no passing layout, and the gate-level checks ra
 - Half-band interpolation by two and an eight-branch LUT predistorter (four memory taps, four
   cross terms, 64 entries with linear interpolation), with double-buffered banks and bypass.
 - Output gain with saturation and PA protection: peak and average power detectors, a gain
-  ramp, and a ramp to zero within 32 clocks (64 samples) of a PA fault or over-power event,
-  with a latched fault and interrupt.
+  ramp, and a ramp to zero within 64 samples of a PA fault or over-power event (9 clocks from
+  the pin, 15 and 16 from a peak and an average over-power, in both modes), with a latched
+  fault and interrupt.
 - Observation select with settle time, DC removal, capture writers, screening (saturation,
   drops, flatline, power ratio) and sample marks.
 - Capture memory of 8,192 reference and 8,192 feedback samples in SRAM macros, with slots,
@@ -61,6 +65,15 @@ complete: several modules are in no passing layout, and the gate-level checks ra
   with 48-bit accumulators, one shared exponent, and pipelined IEEE single add, multiply and
   reciprocal square root for the NMSE, the unregularized pivot test and the regularized
   Cholesky solve.
+- 400 MHz mode, transmit path: chains 2k and 2k + 1 run either as two chains or, with the
+  pair's `wide` bit, as one chain at 737.28 Msps through the CFR and 1,474.56 Msps at the DAC
+  ports, with no multiplier added. The DUC interpolates by six over both halves with its own
+  coefficient sets, the CFR qualifies peaks across both lanes and plays each wide pulse on a
+  generator pair, the half-band filter and the predistorter share their history across the
+  pair, and one ramp and fault latch on the lead's PA pins protect the wide chain. A change of
+  mode is refused while the pair is enabled or has adaptation or an import in flight, and it
+  clears both chains' tables. Each pulse bank has a length, and a peak takes a generator only
+  when its first row is due, in both modes.
 - Coefficient manager: NMSE judging with a noise-floor correction, a per-capture scatter term
   and averaging over up to eight captures on each side, damping,
   Horner conversion to LUT entries, bank swap, rollback, a freeze after three rejects, and
@@ -68,8 +81,8 @@ complete: several modules are in no passing layout, and the gate-level checks ra
 
 ## Interface
 
-The top level is `mtp_dfe`. Widths are for the shipped build with `NumChains` = 4, and the
-reduced build has `NumChains` = 1. `doc/interface.rst` specifies the ports, and
+The top level is `mtp_dfe`. Widths are for the shipped build with `NumChains` = 4. The
+reduced builds have `NumChains` = 2 (one pair, for the 400 MHz mode tests) and 1. `doc/interface.rst` specifies the ports, and
 `doc/registers.rst` the registers.
 
 | group | ports | summary |
@@ -87,7 +100,7 @@ reduced build has `NumChains` = 1. `doc/interface.rst` specifies the ports, and
 
 | folder | content |
 |---|---|
-| `rtl/` | the RTL, one folder per unit, with `mtp_dfe.f` (four chains) and `mtp_dfe_1ch.f` (one chain) |
+| `rtl/` | the RTL, one folder per unit, with `mtp_dfe.f` (four chains), `mtp_dfe_2ch.f` (two chains) and `mtp_dfe_1ch.f` (one chain) |
 | `dv/` | cocotb testbenches, the Python reference model (`dv/model`), the harness (`dv/harness`), the proofs (`dv/formal`) and the mutant table |
 | `doc/` | specification in reStructuredText, starting at `doc/index.rst`, and the implementation results (`doc/implementation.rst`) |
 | `sw/` | register description and the C header `sw/include/mtp_dfe_regs.h` generated from it |
@@ -102,11 +115,11 @@ flow must be at `$FLOW_HOME` for the macro views of `make elab` and for the layo
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on the three builds |
 | `make test` | every cocotb and model test under `dv/` through pytest |
 | `make coverage` | the same tests instrumented for line and user coverage, then the report against 90% of lines and branches and the cover points |
 | `make formal` | every SymbiYosys proof under `dv/formal`, and each proof again on a copy with its deliberate test bug, which must fail |
-| `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads the three builds and checks for latches, loops, undriven and multiply driven nets |
 | `make regs` | regenerates `sw/include/mtp_dfe_regs.h` and `doc/registers.rst` from `sw/mtp_dfe_regs.csv` |
 | `make tables` | regenerates the constant tables of the RTL and `doc/spec/coefficients.rst` |
 | `make timing` | per-unit synthesis and setup timing before layout (not part of CI) |
@@ -141,9 +154,17 @@ specification's limit or says that none is set.
 | export share per regulator window at full load | within 2% of the configured share | exactly the budget (largest deviation 0 words) in 20 windows of 256 and 5 of 4,096 | `make test` | `dv/tests/test_top_capture.py`, `full_load_window_256` and `full_load_window_4096` |
 | capture samples lost and export share, alignment job beside full-load export | none lost, share within 2% | none lost, share within 1 word of the budget per window (1.56% of 64, 0.78% of 128) | `make test` | `dv/tests/test_top_align.py` |
 | four chains adapting while export saturates | every chain served | jobs ended in the order 0, 1, 2, 3, 0 with 220 exports intact | `make test` | `dv/tests/test_top_adapt_four.py` |
-| carrier-to-DAC latency | fixed in every mode | 688 clocks in every mode tested, CFR stages included | `make test` | `dv/tests/test_top_transmit.py`, `latency_*`; `dv/tests/test_top_cfr.py`, `latency_stage_counts` |
-| DAC output at zero after a PA fault at the pin | within 64 samples (32 clocks) | 22 clocks | `make test` | `dv/tests/test_top_pa.py`, `pin_fault_mid_traffic` |
-| DAC output at zero after a peak or average over-power | within 64 samples (32 clocks) | 27 and 31 clocks | `make test` | `dv/tests/test_top_pa.py`, `peak_over_power` and `average_over_power` |
+| carrier-to-DAC latency | fixed in every mode | 688 clocks in every mode tested, CFR stages included, normal mode | `make test` | `dv/tests/test_top_transmit.py`, `latency_*`; `dv/tests/test_top_cfr.py`, `latency_stage_counts` |
+| DAC output at zero after a PA fault at the pin | within 64 samples (32 clocks) | 9 clocks | `make test` | `dv/tests/test_top_pa.py`, `pin_fault_mid_traffic` |
+| DAC output at zero after a peak or average over-power | within 64 samples (32 clocks) | 15 and 16 clocks | `make test` | `dv/tests/test_top_pa.py`, `peak_over_power` and `average_over_power` |
+| wide chain: CFR PAR at 0.01% CCDF, two 100 MHz NR carriers at -150 and +150 MHz | <= 7.0 dB | 6.88 dB over 131,068 samples (9.68 dB without CFR) | `make test` | `dv/tests/test_top_wide.py`, `wide_par_and_evm_targets` |
+| wide chain: EVM per carrier after CFR | <= 3% | 2.41% and 2.42% | `make test` | `dv/tests/test_top_wide.py`, `wide_par_and_evm_targets` |
+| wide chain: DAC samples against the model, three CFR stages, clipper and a random LUT | bit-exact | bit-exact on both DAC ports | `make test` | `dv/tests/test_top_wide.py`, `wide_cfr_random_lut_bit_exact` |
+| wide chain: carrier-to-DAC latency, and pair 0 wide beside normal chains 2 and 3 | the same in both modes | 688 clocks on every port | `make test` | `dv/tests/test_top_wide.py`, `latency_wide_and_normal` and `mixed_pairs_latency` |
+| wide chain: DUC image rejection at the DAC port, class 3 | >= 60 dB (specification) | 73.7 dB | `make test` | `dv/tests/test_top_wide.py`, `wide_image_rejection_and_nco_spurs` |
+| wide chain: NCO and other spurs at the DAC port | <= -80 dBc (specification) | -90.7 dBc | `make test` | `dv/tests/test_top_wide.py`, `wide_image_rejection_and_nco_spurs` |
+| wide chain: DAC output at zero after a PA fault at the lead's pin | within 64 samples (16 clocks) | 9 clocks | `make test` | `dv/tests/test_top_wide.py`, `pa_fault_lead_pin` |
+| wide chain: DAC output at zero after a peak over-power on either half | within 64 samples (16 clocks) | 15 clocks | `make test` | `dv/tests/test_top_wide.py`, `over_power_each_half` |
 | DUC image rejection, worst class | >= 60 dB (specification, not the requirements) | 71.4 dB (class 3) | `make test` | `dv/units/duc`, `filter_response` |
 | DUC passband ripple, worst class | <= 0.1 dB (specification) | 0.041 dB (class 3) | `make test` | `dv/units/duc`, `filter_response` |
 | NCO spurs | <= -80 dBc (specification) | -98.0 dBc | `make test` | `dv/units/duc`, `nco_spurs` |
