@@ -91,14 +91,19 @@ def failing_check(output):
     return "?", match.group(1) if match else "?"
 
 
-def apply_bug(copy_root, proof_dir):
-    """Edit the copy as bug.tsv says; return a description of the edit."""
+def bug_rows(proof_dir):
+    """Rows of bug.tsv, each a deliberate test bug: file, line, old text, new text."""
     rows = [line for line in (proof_dir / "bug.tsv").read_text().splitlines() if line.strip()]
-    if len(rows) != 1:
-        raise ValueError(f"{proof_dir.name}/bug.tsv must hold exactly one row")
-    fields = rows[0].split("\t")
-    if len(fields) != 4:
-        raise ValueError(f"{proof_dir.name}/bug.tsv: expected file, line, old text, new text")
+    if not rows:
+        raise ValueError(f"{proof_dir.name}/bug.tsv holds no row")
+    for row in rows:
+        if len(row.split("\t")) != 4:
+            raise ValueError(f"{proof_dir.name}/bug.tsv: expected file, line, old text, new text")
+    return [row.split("\t") for row in rows]
+
+
+def apply_bug(copy_root, proof_dir, fields):
+    """Edit the copy as one row of bug.tsv says; return a description of the edit."""
     name, line, old, new = fields
     target = copy_root / name
     if not target.is_relative_to(copy_root / "rtl") and not target.is_relative_to(copy_root / "dv"):
@@ -128,19 +133,26 @@ def prove(sby, build, limit):
             f"{seconds:.1f}", detail]
 
 
-def try_bug(sby, build, limit):
+def bug_label(index, count):
+    """Run name of a test bug: bug for a single row, bug1, bug2 and so on for several."""
+    return "bug" if count == 1 else f"bug{index + 1}"
+
+
+def try_bug(sby, build, limit, index=0):
     proof = proof_name(sby)
     engine, _ = describe(sby)
-    scratch = build / proof / "bug"
+    rows = bug_rows(sby.parent)
+    label = bug_label(index, len(rows))
+    scratch = build / proof / label
     if scratch.exists():
         shutil.rmtree(scratch)
     shutil.copytree(ROOT / "rtl", scratch / "rtl")
     shutil.copytree(FORMAL, scratch / "dv" / "formal")
-    where = apply_bug(scratch, sby.parent)
+    where = apply_bug(scratch, sby.parent, rows[index])
     copy = scratch / "dv" / "formal" / sby.parent.name / sby.name
     workdir = scratch / "run"
     status, seconds, output = run_sby(copy, workdir, limit)
-    (build / proof / "bug.log").write_text(output)
+    (build / proof / f"{label}.log").write_text(output)
     traces = counterexample(workdir)
     caught = status == "FAIL" and bool(traces)
     if caught:
@@ -150,12 +162,12 @@ def try_bug(sby, build, limit):
     else:
         detail = f"{where} not caught, sby status {status}" + ("" if traces else ", no trace")
         reach = "-"
-    return [proof, "bug", "PASS" if caught else "FAIL", engine, reach, f"{seconds:.1f}", detail]
+    return [proof, label, "PASS" if caught else "FAIL", engine, reach, f"{seconds:.1f}", detail]
 
 
-def guarded(function, sby, build, limit, kind):
+def guarded(function, sby, build, limit, kind, *extra):
     try:
-        return function(sby, build, limit)
+        return function(sby, build, limit, *extra)
     except Exception as error:  # a proof that cannot run fails
         return [proof_name(sby), kind, "FAIL", "-", "-", "0.0", f"could not run: {error}"]
 
@@ -187,15 +199,20 @@ def main():
         print("sby is not on the PATH")
         return 1
 
-    work = [(prove, sby, "proof") for sby in proofs]
+    work = [(prove, sby, "proof", ()) for sby in proofs]
     if not args.no_bugs:
-        work += [(try_bug, sby, "bug") for sby in proofs]
+        for sby in proofs:
+            try:
+                count = len(bug_rows(sby.parent))
+            except Exception:  # reported by the run of the first row
+                count = 1
+            work += [(try_bug, sby, bug_label(index, count), (index,)) for index in range(count)]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(guarded, function, sby, build, args.timeout, kind)
-                   for function, sby, kind in work]
+        futures = [pool.submit(guarded, function, sby, build, args.timeout, kind, *extra)
+                   for function, sby, kind, extra in work]
         rows = [future.result() for future in futures]
 
-    rows.sort(key=lambda row: (row[0], row[1] != "proof"))
+    rows.sort(key=lambda row: (row[0], row[1] != "proof", row[1]))
     header = ["proof", "run", "result", "engine", "depth", "seconds", "detail"]
     with open(build / "summary.tsv", "w") as summary:
         summary.write("\t".join(header) + "\n")
