@@ -1461,15 +1461,18 @@ immediate assertions, so the properties are written that way in clocked blocks o
 The properties, apart from the lemmas that only help the induction, also run in Verilator
 during ``make test`` as concurrent assertions at the end of the RTL module they speak of.
 Three have no concurrent form (``import_not_pending``, ``write_in_capture`` and
-``write_not_owned``), for the reasons given with their proofs below.
+``write_not_owned``), for the reasons given with their proofs below. The properties of the wide
+pair proofs mostly compare the two halves of a pair, and only some of them have a concurrent
+form yet (see Wide pair proofs).
 
 The script runs each task in ``$(BUILD)/formal/<proof>/proof``, ``JOBS`` at a time, with a
-wall-clock limit of 900 s per run. Then it copies ``rtl/`` and ``dv/formal`` to
-``$(BUILD)/formal/<proof>/bug``, applies the one row of ``bug.tsv`` (file, line, old text, new
-text) to the copy and runs the task again. The bug counts as caught only when sby reports FAIL
+wall-clock limit of 900 s per run. Then, for each row of ``bug.tsv`` (file, line, old text, new
+text), it copies ``rtl/`` and ``dv/formal`` to ``$(BUILD)/formal/<proof>/bug``, applies the row
+to the copy and runs the task again. A file with several rows gets one copy per row, named
+``bug1``, ``bug2`` and so on. A bug counts as caught only when sby reports FAIL
 with a counterexample trace from reset. A failed induction step alone ends in UNKNOWN and does
 not count. A proof that ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT or ERROR), a bug that
-is not caught, or a ``bug.tsv`` whose old text is not on its line fails the target. The script
+is not caught, or a row of ``bug.tsv`` whose old text is not on its line fails the target. The script
 prints one line per run and writes the same lines to ``$(BUILD)/formal/summary.tsv``.
 ``make formal PROOFS="cap_arb cap_progress"`` runs only the named proofs.
 
@@ -1477,7 +1480,8 @@ Yosys checks an assertion of a clocked block one step after the cycle it describ
 counterexample at step 4 is a violation in cycle 3, where cycle 0 is the reset cycle.
 
 The run times below were measured by ``make formal`` with ``JOBS=2``, each proof on its own
-(``PROOFS=...``), on a machine that was loaded by other runs.
+(``PROOFS=...``), on a machine that was loaded by other runs. ``pulse_pair_banks`` was measured
+with ``JOBS=3``, its proof and two bug runs together.
 The bugs in the last column are deliberate test bugs. They are applied to the copy of ``rtl/``
 only and are never a switch in the product.
 
@@ -1564,6 +1568,44 @@ only and are never a switch in the product.
      - 4.3
      - ``mtp_cap_slots.sv``: the capture length loads while slots are owned. Caught by
        ``capture_slot`` and ``length_held`` at step 5.
+   * - ``pair_banks``
+     - While chains 0 and 1 are wide, both halves see the lead's slice and the same live pulse
+       and LUT select. No import in flight writes a bank that its half uses, where the
+       partner's use is the lead's live state. No table import runs for a wide partner, and a
+       LUT import to a wide lead writes both halves.
+     - register file commit and bank logic at 2 chains
+     - unbounded
+     - abc pdr
+     - 5.9
+     - ``mtp_cfg_commit.sv``: the partner's pulse bank use is taken from its own slice, not
+       the lead's. Caught by ``pulse_import_unused`` at step 6. ``mtp_cfg_banks.sv``: LUT
+       imports to a wide partner are no longer refused (design review W-4). Caught by
+       ``table_import_not_partner`` at step 6. ``mtp_cfg_reg_pkg.sv``: the partner of a wide
+       pair keeps its own slice, so the halves select different banks. Caught by
+       ``pair_same_banks`` at step 5.
+   * - ``lut_pair_banks``
+     - Both predistorters of a pair run the same mode at every stage and, in wide mode, the
+       same bank. A LUT write lands in both halves in the same clock and misses the bank of
+       every wide stage of both halves up to the read stage.
+     - 2 full-size predistorters linked as a pair, marker 4 clocks after a commit
+     - unbounded
+     - abc pdr
+     - 7.7
+     - ``mtp_cfg_reg_pkg.sv``: the partner of a wide pair keeps its own slice. Caught by
+       ``pair_same_bank`` at step 21.
+   * - ``pulse_pair_banks``
+     - Both CFR stages of a pair run the same mode and, in wide mode, apply the same bank and
+       allocate the same generators. No pulse row is written into a bank that its half
+       applies, reads, fills or holds in a generator, or that the other half applies in wide
+       mode, and no import waits on a bank that a half applies with no marker on its way.
+     - register file at 2 chains, stage 0 of both halves with 8 generators each, a store per
+       half, peak queue of 2 entries, marker delay 1 to 15 clocks
+     - bounded, depth 56
+     - abc bmc3
+     - 83.8
+     - ``mtp_cfg_commit.sv``: as in ``pair_banks``. Caught by ``pair_import_not_applied`` at
+       step 7. ``mtp_cfg_reg_pkg.sv``: as in ``pair_banks``. Caught by
+       ``pair_write_not_applied`` at step 7.
 
 Capture memory proof
 ~~~~~~~~~~~~~~~~~~~~
@@ -1733,7 +1775,8 @@ free, but only while a pulse import runs and only into its bank. The generator, 
 counts are package constants, so the proof runs at the shipped sizes, except the peak queue,
 which has two entries instead of 16. The pulse lengths come free with every commit, so pulses
 of every length and queue waits up to 120 clocks are in the model. The stage's ``wide`` input is
-tied low, so the proof covers one stage in normal mode and no wide pair. Stages 1 and 2 and
+tied low, so the proof covers one stage in normal mode. The wide pair has its own bounded proof,
+``pulse_pair_banks`` (see Wide pair proofs). Stages 1 and 2 and
 chains 1 to 3 differ only by index. The power comparisons of the peak qualifier are cut to free
 values, and the data paths are not in the model.
 
@@ -1750,6 +1793,107 @@ The Crest-factor reduction specification argues this from the row-0 copy, which 
 fills as soon as a bank applies, and the proof does not. ``import_not_pending`` has no concurrent form, because ``mtp_cfg_banks`` does
 not see whether the pending struct enables CFR on the chain. The LUT and coefficient inputs of
 the register file are tied off in this task.
+
+Wide pair proofs
+~~~~~~~~~~~~~~~~
+
+Three proofs take chains 0 and 1 as a pair that can go wide. They stand beside ``lut_banks``
+and ``pulse_banks`` instead of extending them, so that those keep their run times. Commits in
+all three follow the same rules: PAIR_CTRL sets both wide bits of a pair, and a commit that
+changes them needs both chains disabled before and after, with nothing owned by the manager and
+no import on either chain. Each harness builds its own view of the pair from the raw committed
+struct (while the lead's wide bit is set, the partner takes the lead's whole slice) and states
+its properties against that view, so they do not rest on the register file's copy of the
+lead's slice.
+
+``pair_banks`` contains the commit and bank-validity logic of the register file
+(``mtp_cfg_commit`` and ``mtp_cfg_banks``) at two chains. Commits also follow the pulse and LUT
+validity rules of the snapshot, and a wide lead does not adapt. Imports are free. The manager's
+owned select and write-back are free, except that the manager takes a chain only while it adapts
+with no table import of its own, never takes the partner of a pair that is or becomes wide, and
+writes a select back only while it holds it. The properties are these:
+
+* ``pair_same_banks`` and ``pair_same_slice``: while the pair is wide, the partner sees the
+  lead's slice, with its pulse and LUT bank.
+* ``pair_same_select``: both halves have the same live pulse select and LUT select, the latter
+  being the owned select while the manager holds the lead.
+* ``pulse_import_unused`` and ``lut_import_unused``: an import in flight never writes a bank
+  that its half uses in the committed or pending struct or through the owned select, and for
+  the partner of a wide pair that use is the lead's live state. As in ``pulse_banks``, the CFR
+  and DPD settings do not matter.
+* ``table_import_not_partner``: no LUT or coefficient import runs for the partner of a pair that
+  is wide in the committed or pending struct.
+* ``lut_import_both_halves``: a LUT import to a wide lead also writes the partner, whose bank
+  then reads invalid and is not in use.
+* ``partner_not_owned``, ``import_chain_mapped``, ``pulse_import_invalid`` and
+  ``lut_import_invalid`` close the induction and hold in their own right.
+
+``lut_pair_banks`` contains two full-size predistorters as lead and partner (``Partner`` set on
+the second), with their links crossed. The harness writes out the pair wiring of the top level:
+every LUT write of a wide chain enters both halves in the same clock, the partner takes the
+lead's owned select, and the partner's own write port stays idle. The committed configuration
+is a small model like the one in ``lut_banks`` (it changes only at a commit with no marker in
+flight, its marker reaches both predistorters 4 clocks later, and a write-back lands in the next
+clock), seen through the register file's view function. LUT writes are free in every clock,
+with any bank. ``pair_same_mode`` and ``pair_same_bank`` hold at every stage from the
+predistorter input to the end of the actuator: both halves run the same mode, and a wide stage
+carries the same bank in both. ``pair_write_unused`` says that a write landing in either half
+misses the bank of every wide stage of both halves up to the read stage, and
+``pair_write_both`` that a write to a wide chain is taken by both halves in the same clock.
+
+A first version read the configuration from ``mtp_cfg_commit`` itself, and PDR had not closed
+it after about 10 minutes, so we use the small model. The harness assumes that the manager takes
+a chain only while it is enabled and adapts in the committed configuration. Without that rule,
+PDR found a trace in which the manager takes the partner in the clocks after a commit that
+leaves wide mode, while the predistorters still run wide, and the halves then select different
+banks until the marker arrives. The rule was not checked against the manager's RTL.
+
+``pulse_pair_banks`` is bounded. It contains the register file at two chains, as in
+``pair_banks`` but with the LUT side tied off, stage 0 of both halves (``Partner`` set on the
+second) with their links crossed, and a pulse store per half. The ``wide`` input of each stage
+comes from the committed configuration. The marker reaches both stages after the same free
+delay of 1 to 15 clocks. Import rows go only to the store of the chain under import and only
+into its bank. The power comparisons of both peak qualifiers are cut to free values, and while
+both halves run wide, the wide comparisons and the lane tie-break are taken equal in both,
+because both halves see the same four powers. The peak queue has two entries. The properties are
+these:
+
+* ``pair_same_mode`` and ``pair_same_bank``: both stages run the same mode and, in wide mode,
+  apply the same bank.
+* ``pair_lockstep``: after two clocks in wide mode, both halves allocate the same generators in
+  the same clock (the formal form of ``a_pair_lockstep``).
+* ``pair_write_not_applied``, ``pair_write_not_read``, ``pair_write_not_filled`` and
+  ``pair_write_not_held``: a row written into a half's bank misses the bank that half applies,
+  reads and fills, every bank its generators hold, and in wide mode the bank the other half
+  applies.
+* ``pair_import_not_applied``: while a pulse import runs, the half under import applies its bank
+  only while a marker is on its way, as ``import_not_applied`` states for one chain.
+
+The pulse store refuses a row for a busy bank, so a register file that lets an import into a
+bank the partner applies does not corrupt the bank. The import then waits for a marker that may
+never come. This is why the W-4 test bug of this proof is caught by
+``pair_import_not_applied`` and not by a write property.
+
+In a cover run by hand (smtbmc, depth 50), which ``make formal`` does not repeat, a write into
+the partner's store in wide mode came at step 7 and the first allocation of a wide pair at step
+39. So the generator properties are checked over about 17 clocks of pulse play only, and never
+across a whole pulse or a bank switch under a playing pulse. The induction that ``pulse_banks`` closes for one stage needs, for a pair, invariants on
+the partner's idle first clock, the lane bits in the queue and the peak pipeline, the remaining
+clock count of each generator (one more for a lane-1 pulse), and generator states that are
+equal across the halves apart from that one-clock shift. They are not written yet.
+
+The properties that have a concurrent form in the RTL are ``table_import_not_partner``
+(``a_no_partner_table_import`` in ``mtp_cfg_banks``, at acceptance), ``pair_lockstep``
+(``a_pair_lockstep`` in ``mtp_cfr_stage``), ``pair_write_both`` (``a_pair_lut_both`` in
+``mtp_dfe``) and the per-half parts of the write properties (``a_write_not_readable`` in
+``mtp_dpd``, and ``a_no_write_busy_bank``, ``a_read_busy_bank`` and ``a_fill_busy_bank`` in
+``mtp_cfr_pulse_store``, which rest on the stage's busy bits rather than on the bank it
+applies). The
+import properties exist in simulation only against the bank use (``a_pulse_import_stays_unselected``
+and ``a_lut_import_stays_unselected``), which cannot see a bank use that drops the lead's slice.
+The comparisons of two halves (``pair_same_*``) have no concurrent form, because they span two
+instances and the RTL was not changed in this work. Their place is the top level, which
+instantiates both halves.
 
 Capture slot proof
 ~~~~~~~~~~~~~~~~~~
