@@ -1528,7 +1528,7 @@ only and are never a switch in the product.
        clocks after a commit
      - unbounded
      - abc pdr
-     - 32.5
+     - 42.3
      - ``mtp_dpd.sv``: the owned select is left out of the busy rule of the write port.
        Caught by ``a_not_owned`` at step 3.
    * - ``coef_jobs``
@@ -1553,7 +1553,7 @@ only and are never a switch in the product.
      - 1 chain, stage 0 with 8 generators, 32 rows and 2 banks (the shipped sizes)
      - unbounded, k-induction with k = 12
      - smtbmc yices
-     - 9.3
+     - 26.1
      - ``mtp_cfg_banks.sv``: the import check ignores the bank selection. Caught by
        ``import_not_applied`` at step 3.
    * - ``cap_slots``
@@ -1595,14 +1595,14 @@ only and are never a switch in the product.
        ``pair_same_bank`` at step 21.
    * - ``pulse_pair_banks``
      - Both CFR stages of a pair run the same mode and, in wide mode, apply the same bank and
-       allocate the same generators. No pulse row is written into a bank that its half
+       allocate the same generators with the same bank. No pulse row is written into a bank that its half
        applies, reads, fills or holds in a generator, or that the other half applies in wide
        mode, and no import waits on a bank that a half applies with no marker on its way.
      - register file at 2 chains, stage 0 of both halves with 8 generators each, a store per
        half, peak queue of 2 entries, marker delay 1 to 15 clocks
      - bounded, depth 56
      - abc bmc3
-     - 83.8
+     - 100.8
      - ``mtp_cfg_commit.sv``: as in ``pair_banks``. Caught by ``pair_import_not_applied`` at
        step 7. ``mtp_cfg_reg_pkg.sv``: as in ``pair_banks``. Caught by
        ``pair_write_not_applied`` at step 7.
@@ -1862,6 +1862,8 @@ these:
   apply the same bank.
 * ``pair_lockstep``: after two clocks in wide mode, both halves allocate the same generators in
   the same clock (the formal form of ``a_pair_lockstep``).
+* ``pair_alloc_bank``: when both halves allocate generator g in wide mode, both latch the same
+  bank for the pulse.
 * ``pair_write_not_applied``, ``pair_write_not_read``, ``pair_write_not_filled`` and
   ``pair_write_not_held``: a row written into a half's bank misses the bank that half applies,
   reads and fills, every bank its generators hold, and in wide mode the bank the other half

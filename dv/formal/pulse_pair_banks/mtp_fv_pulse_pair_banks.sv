@@ -292,6 +292,18 @@ module mtp_fv_pulse_pair_banks
     end
   end
 
+  // Both halves latch the bank of a wide pulse when the generator pair is allocated
+  for (genvar g = 0; g < Generators; g++) begin : g_alloc_check
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        pair_alloc_bank :
+        assert (!(wide_q == 2'b11 && link_out[0].alloc[g] && link_out[1].alloc[g]) ||
+            g_half[0].u_stage.g_gen[g].u_gen.pend_bank_q ==
+            g_half[1].u_stage.g_gen[g].u_gen.pend_bank_q);
+      end
+    end
+  end
+
   // A write into a half's bank misses the bank that half applies, the banks its
   // generators hold, and, in a wide pair, the bank the other half applies
   for (genvar c = 0; c < 2; c++) begin : g_write_check
