@@ -1826,7 +1826,7 @@ writes a select back only while it holds it. The properties are these:
 * ``lut_import_both_halves``: a LUT import to a wide lead also writes the partner, whose bank
   then reads invalid and is not in use.
 * ``partner_not_owned``, ``import_chain_mapped``, ``pulse_import_invalid`` and
-  ``lut_import_invalid`` close the induction and hold in their own right.
+  ``lut_import_invalid`` are proven with them.
 
 ``lut_pair_banks`` contains two full-size predistorters as lead and partner (``Partner`` set on
 the second), with their links crossed. The harness writes out the pair wiring of the top level:
@@ -1878,9 +1878,11 @@ never come. This is why the W-4 test bug of this proof is caught by
 
 In a cover run by hand (smtbmc, depth 50), which ``make formal`` does not repeat, a write into
 the partner's store in wide mode came at step 7 and the first allocation of a wide pair at step
-39. So the generator properties are checked over about 17 clocks of pulse play only, and never
-across a whole pulse or a bank switch under a playing pulse. The induction that ``pulse_banks`` closes for one stage needs, for a pair, invariants on
-the partner's idle first clock, the lane bits in the queue and the peak pipeline, the remaining
+39. An allocated pulse waits up to 22 clocks before its first tap, so within the depth of 56 the
+generators of a wide pair hold a pending pulse but never play one, and no bank switch under a
+playing pulse is reached. Steps past 56 took 20 s and more each, so the bound was not raised.
+The induction that ``pulse_banks`` closes for one stage needs, for a pair, invariants on the
+partner's idle first clock, the lane bits in the queue and the peak pipeline, the remaining
 clock count of each generator (one more for a lane-1 pulse), and generator states that are
 equal across the halves apart from that one-clock shift. They are not written yet.
 
@@ -1890,12 +1892,11 @@ The properties that have a concurrent form in the RTL are ``table_import_not_par
 ``mtp_dfe``) and the per-half parts of the write properties (``a_write_not_readable`` in
 ``mtp_dpd``, and ``a_no_write_busy_bank``, ``a_read_busy_bank`` and ``a_fill_busy_bank`` in
 ``mtp_cfr_pulse_store``, which rest on the stage's busy bits rather than on the bank it
-applies). The
-import properties exist in simulation only against the bank use (``a_pulse_import_stays_unselected``
-and ``a_lut_import_stays_unselected``), which cannot see a bank use that drops the lead's slice.
-The comparisons of two halves (``pair_same_*``) have no concurrent form, because they span two
-instances and the RTL was not changed in this work. Their place is the top level, which
-instantiates both halves.
+applies). The import properties exist in simulation only against the bank use
+(``a_pulse_import_stays_unselected`` and ``a_lut_import_stays_unselected``), which cannot see a
+bank use that drops the lead's slice. The comparisons of two halves (``pair_same_*``,
+``pair_alloc_bank``) have no concurrent form, because they span two instances and the RTL was
+not changed in this work. Their place is the top level, which instantiates both halves.
 
 Capture slot proof
 ~~~~~~~~~~~~~~~~~~
