@@ -838,6 +838,11 @@ module mtp_dfe
     assert property (@(posedge clk) disable iff (!top_rst_n)
       pair_wide[2*p] |-> !lut_wr_valid[2*p+1]);
 
+    // The formal pair proofs hold the same of the register file's view
+    a_pair_same_slice :
+    assert property (@(posedge clk) disable iff (!top_rst_n)
+      pair_wide[2*p] |-> cfg.chain[2*p+1] == cfg.chain[2*p]);
+
     a_pair_lut_both :
     assert property (@(posedge clk) disable iff (!top_rst_n)
       pair_wide[2*p] && lut_wr_valid[2*p] && lut_wr_ready[2*p]

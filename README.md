@@ -118,7 +118,7 @@ flow must be at `$FLOW_HOME` for the macro views of `make elab` and for the layo
 | `make lint` | Verilator `-Wall` and slang on the three builds |
 | `make test` | every cocotb and model test under `dv/` through pytest |
 | `make coverage` | the same tests instrumented for line and user coverage, then the report against 90% of lines and branches and the cover points |
-| `make formal` | every SymbiYosys proof under `dv/formal`, and each proof again on a copy with its deliberate test bug, which must fail |
+| `make formal` | every SymbiYosys proof under `dv/formal`, and each proof again on a copy with each of its deliberate test bugs, which must fail |
 | `make elab` | Yosys reads the three builds and checks for latches, loops, undriven and multiply driven nets |
 | `make regs` | regenerates `sw/include/mtp_dfe_regs.h` and `doc/registers.rst` from `sw/mtp_dfe_regs.csv` |
 | `make tables` | regenerates the constant tables of the RTL and `doc/spec/coefficients.rst` |
@@ -172,7 +172,7 @@ specification's limit or says that none is set.
 | adaptation job, capture start to job end (ADAPT_CYCLES), 8 coefficients | none set | 76,509 clocks per update job, 66,267 for the first (measure only) | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
 | line and branch coverage, four-chain RTL | 90% each | 99.2% of lines, 98.9% of branches | `make coverage` | `.ci/run` on a clean clone |
 | cover points of the test plan | every point hit | 73 of 73 | `make coverage` | `.ci/run` on a clean clone |
-| proofs and their deliberate test bugs | every proof holds, every test bug fails | 6 proofs hold, 6 test bugs caught | `make formal` | `.ci/run` on a clean clone |
+| proofs and their deliberate test bugs | every proof holds, every test bug fails | 9 proofs hold, 12 test bugs caught | `make formal` | `.ci/run` on a clean clone |
 | mutants | each killed, proved equivalent or waived (at most two) | 26 killed, 2 equivalent (M10, M17), 2 waived (M12, M26) | `make mutants` | `.ci/run` on a clean clone |
 | CI time, 8 cores | half an hour (the requirements' aim) | 1,136 s, 387 passed and 0 failed, on this release's code (a layout up to global routing and two synthesis runs shared the machine for its first 15 minutes) | `bash .ci/run` | a clean clone with an empty HOME |
 | CI time, 2 cores | none set; CI stops a run at two hours | 4,153 s, 378 passed and 0 failed, on the tree before the review fixes of this release and their nine new tests | `taskset -c 0,1 bash .ci/run` | a clean clone with an empty HOME, layout runs on the other six cores |
@@ -211,9 +211,11 @@ bank), each fixed and covered by a test that failed before the fix.
 
 `make formal` proves these properties with SymbiYosys over the RTL as it is, with the other
 side of every interface free within the rules of the specification. Each proof also runs on a
-copy with one deliberate test bug, and the target fails unless that run finds a
+copy with one or more deliberate test bugs, and the target fails unless each run finds a
 counterexample. The same properties, except `import_not_pending`, `write_in_capture` and
-`write_not_owned`, run as assertions in `make test`. The verification notes
+`write_not_owned`, run as assertions in `make test`. Of the pair proofs' properties that
+compare the two halves, only the equal configuration slices have a concurrent form so far
+(`a_pair_same_slice` in the top level), and the rest are listed in the known issues. The verification notes
 (`doc/verification.rst`, section Formal proofs) give the sizes, the run times and what each
 proof leaves out.
 
@@ -224,6 +226,9 @@ proof leaves out.
 | `cap_slots` | a slot allocated only when free, freed exactly when every owner released it, no write into an owned slot, a length change included | smtbmc yices | unbounded (k = 6) |
 | `pulse_banks` | no pulse row written into a bank that a generator, the stage or a configuration with CFR on uses, and a pulse keeps its bank | smtbmc yices | unbounded (k = 12) |
 | `lut_banks` | no LUT write into a bank that a pair in flight or the owned select uses, one bank for both lanes and all branches of a pair, the merge of manager and import writes | abc pdr | unbounded |
+| `pair_banks` | a wide partner sees the lead's slice and live selects, no import writes a bank that either half uses, no table import to a wide partner, and a LUT import to a wide lead writes both halves | abc pdr | unbounded |
+| `lut_pair_banks` | both predistorters of a pair run the same mode and, when wide, the same bank at every stage, and a LUT write lands in both halves and misses every bank that either half reads | abc pdr | unbounded |
+| `pulse_pair_banks` | both CFR stages of a pair run the same mode, apply the same bank and allocate the same generators with the same bank, and no pulse row lands in a bank that either half applies, reads, fills or holds | abc bmc3 | bounded, depth 56 (no wide pulse is played within it) |
 | `coef_jobs` | every accepted job ends once with one slot release, and an abort ends it within 19 clocks at the harness's unit bounds | abc pdr | unbounded |
 
 `make coverage` merges the line and user coverage of every simulation, unit and top level,
