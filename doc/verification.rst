@@ -1106,6 +1106,21 @@ wide class 2   0.0003      89.18            89.2
 wide class 3   0.0389      71.53            71.5
 =============  ==========  ===============  =============
 
+``dv/tests/test_top_wide_model.py`` runs a wide pair on the two-chain build and compares both DAC
+ports with ``wide.run_wide_chain``, clock by clock, at the latency of 688 clocks. The pair is made
+wide by a commit with both chains disabled, then its banks are imported and the wide chain is
+enabled with two 100 MHz NR carriers at -150 and +150 MHz on the lead's ports, while the
+partner's ports offer other samples that must never be taken.
+
+============================  ==============================================================
+test                          check
+============================  ==============================================================
+``wide_pair_bypass``          CFR off and the predistorter bypassed
+``wide_pair_cfr_and_lut``     two stages on a bank of wide pulses with L = 40 (even taps
+                              imported to the lead, odd taps to the partner), the clipper,
+                              and random LUT banks on all eight branches with cross terms
+============================  ==============================================================
+
 With constant carriers at about -150 and +150 MHz, the largest spur of the wide composite is
 -100.9 dBc, outside the images at multiples of 122.88 MHz from each carrier, which reach
 -83.5 dBc. The NCO phasor alone, at three words, has its largest spur between -100.8 and
