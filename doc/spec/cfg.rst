@@ -178,8 +178,10 @@ cycle its ``lut_write_end`` makes it valid, so the bank it drives stays valid. A
 clears ``dpd.bypass`` on an adapting chain therefore never reads an invalid bank, and the
 simulation assertion ``a_owned_bank_valid`` checks this.
 
-For reasons 2 and 3, COMMIT_STATUS.CHAIN gives the lowest failing chain, and a chain that fails
-both reports reason 2. Every commit write with GO set updates REASON, CHAIN and MODE_CAUSE, and
+Reasons 2 and 3 are checked chain by chain from chain 0 up, so COMMIT_STATUS gives the reason
+and the number of the lowest failing chain, and a chain that fails both reports reason 2. For
+example, when chain 0 fails only reason 3 and chain 1 only reason 2, REASON reads 3 and CHAIN
+reads 0. Every commit write with GO set updates REASON, CHAIN and MODE_CAUSE, and
 an accepted one sets all three to 0. A write with GO clear does nothing. In a block with a wide
 pair, reasons 2 and 3 read the partner's settings from the lead, as the 400 MHz mode chapter
 describes.
