@@ -132,7 +132,7 @@ def shuf(items, count):
     return [items[int(index)] for index in picked]
 
 
-def draw(unit, share, test, replace=False, since=None):
+def draw(unit, share, test, replace=False, since=None, file_tests=()):
     rows = read_table()
     if any(row["unit"] == unit for row in rows) and not (replace or since):
         sys.exit(f"{unit} already has rows; use --replace to draw for rows whose line is gone")
@@ -154,7 +154,7 @@ def draw(unit, share, test, replace=False, since=None):
                 "kind": kind,
                 "old": text.strip(),
                 "new": new.strip(),
-                "test": test,
+                "test": next((target for name, target in file_tests if file.endswith(name)), test),
                 "waiver": "",
             }
         )
@@ -388,6 +388,10 @@ def main():
         "--replace", action="store_true", help="add rows in place of rows whose line is gone"
     )
     draw_parser.add_argument("--since", help="draw only from lines added since this revision")
+    draw_parser.add_argument(
+        "--file-test", action="append", default=[], metavar="FILE=TEST",
+        help="the test for rows drawn in this file, in place of the unit's test",
+    )
     run_parser = sub.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--ci", action="store_true", help="use every core")
     run_parser.add_argument("--jobs", type=int, default=2)
@@ -399,7 +403,8 @@ def main():
     sub.add_parser("count", help="print killed and failed counts")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.unit, args.share, args.test, args.replace, args.since)
+        file_tests = [tuple(pair.split("=", 1)) for pair in args.file_test]
+        draw(args.unit, args.share, args.test, args.replace, args.since, file_tests)
     elif args.command == "run":
         run(os.cpu_count() if args.ci else args.jobs, args.ids, args.jobs_file)
     elif args.command == "nodes":
