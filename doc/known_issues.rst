@@ -40,6 +40,79 @@ whole netlist.
        control outputs, ran on the netlist of this release, and the ``dma`` run took the
        four-chain ``mtp_dma``, which the fixes did not change. See Implementation (section Gate-level checks).
 
+400 MHz mode
+------------
+
+The transmit path of the 400 MHz mode runs at the top level on the two-chain and four-chain
+builds. These parts of the mode are not built or not shown yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - state
+   * - capture and adaptation of a wide chain
+     - Not built. The feedback port of four samples per clock, the 512-bit capture word, the
+       reference tap of a wide chain and the half-band decimator for a normal chain's feedback
+       at the four-sample rate (review finding W-5) are later work, so a commit that enables
+       adaptation on a wide lead is refused with REASON 5, and a wide chain runs with an
+       imported LUT or in bypass. A software capture of a wide pair records the lead's own
+       samples only.
+   * - synthesis and layout of the changed units
+     - ``make synth``, ``make pnr`` and the gate-level checks were not run on the RTL of the
+       mode. Only ``syn/unit_timing.sh`` ran on the output stage (worst slack 1,265 ps, the
+       block sum 1,283 ps) and on the half-band filter and predistorter (1,714 ps and
+       1,025.9 ps), at the slow corner before layout. The CFR's peak queue and generator
+       allocation, its cross-lane window compares and sums, the DUC's wide paths and the
+       deeper commit check of the register file are untimed.
+   * - ``pulse_pair_banks`` is bounded
+     - The proof of the pulse banks of a wide pair holds to depth 56, and no wide pulse is
+       played within that depth, because the induction invariants of the pair (the lane bits
+       in the queue, each generator's remaining count with the extra clock of a lane-1 pulse,
+       and the halves' generator states) are not written. The deeper steps took over 20 s each.
+   * - pair properties without a concurrent form
+     - Of the properties of ``pair_banks``, ``lut_pair_banks`` and ``pulse_pair_banks`` that
+       compare the two halves, only the equal configuration slices run as an assertion in
+       ``make test`` (``a_pair_same_slice``). The equal banks of the two predistorters and CFR
+       stages, the allocation bank and the pair import properties run only in the proofs.
+   * - assumption of ``lut_pair_banks``
+     - The proof assumes that the coefficient manager takes a chain only while it is enabled
+       and adapts in the committed configuration, and it models the commit with a small model
+       and the register file's view function instead of ``mtp_cfg_commit``. The assumption was
+       not checked against the manager. It also copies the top level's pair wiring, so a fault
+       in that wiring is left to the top-level tests.
+   * - average detector across a change into wide mode
+     - A block of ``avg_window_log2`` of 10 or more can hold powers from before a change into
+       wide mode and be shifted by the wide rule, so its mean reads low. The specification
+       states this, and software keeps the window at 9 or less in the commits that disable a
+       pair and change its mode.
+   * - CFR of a wide pair
+     - The supply of pulse rows to the generators is asserted in simulation
+       (``a_row_ready``) and not proven. A fill and a read of row 0 in one clock was fixed
+       after reading the code, and no test was shown to fail before the fix. A change of mode
+       while a pulse still plays is caught only by the assertion ``a_mode_change_quiet``,
+       because the commit rules never let it happen. The whole-CFR wide unit runs start from
+       silence.
+   * - events of a wide pair
+     - The clipper's ``clip_wide`` output is not connected, because the register file moves
+       the count of each event to the lead at the clock when the marker reaches the unit that
+       raises it. No top-level test covers events across a mode change (W-7), which the
+       register file's unit test covers.
+   * - top-level tests of the mode
+     - Each case runs one seed and one carrier layout. The PAR and EVM thresholds were shown
+       to fail only through the bit-exact comparison, and the EVM takes four OFDM symbols per
+       carrier because a recording holds 65,536 clocks. The smoke case
+       ``wide_pair_bypass_smoke`` checks the spectrum only and passes with the partner's port
+       one clock late. The refusal of a mode change for a job was reached only with the chain
+       still enabled, because the design had ended the job before the next commit, and a held
+       capture slot as a cause is not tested. The deliberate test bugs of the top-level wide
+       cases were faults at the ports, and ``mixed_pairs_latency`` was not run against one.
+   * - half-band saturation after reset
+     - The half-band filter's saturation event stays off for about the first ten samples
+       after reset, which the transmit specification does not state. This was already so
+       before the mode.
+
 Timing
 ------
 

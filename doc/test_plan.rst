@@ -26,23 +26,41 @@ Unit tests
        by each cause during a capture and while queued and cleared by the next start (RV-4), a
        CAP_START write beside a scheduled start (RV-5), the manager's write-back one clock
        before, in and after a commit access (RV-6), adaptation started on an invalid bank
-       (RV-7)
+       (RV-7); ``tb_cfg_wide`` on the one-, two- and four-chain builds: PAIR_CTRL, the
+       partner's slice in ``cfg``, mode changes refused with REASON 4 and each MODE_CAUSE bit
+       and accepted when idle, banks invalid and the manager cleared after a change (W-3), a
+       queued job holding a change off, REASON 5 (W-6), imports to a wide partner refused and
+       a wide pulse bank valid only when both halves are imported (W-4, W-10), the scheduler
+       skipping a partner, and events counted by the mode of their sample across a change
+       (W-7)
    * - ``dv/units/duc``
      - mixed traffic with commits, full scale, reset in traffic, filter response against
-       SciPy, NCO spurs, random configurations
+       SciPy, NCO spurs, random configurations; ``tb_duc_pair``: a lead and a partner as one
+       wide DUC bit-exact against the model through mode changes, saturation and reset, the
+       wide filter sets against SciPy and the limits, wide NCO spurs
    * - ``dv/units/cfr``, ``dv/units/out``
      - exact depth of data and marker, slice loads, saturation, disabled chain, reset in
        traffic; for the output stage also the ramp, the peak and average detectors, a pin
        fault at a random phase and random protection settings against the model;
        ``test_cfr_reset``: a pulse row offered from the first cycle out of reset is refused
        there and taken in the second, after power-on and after a one-clock reset with a pulse
-       playing, and the rows then play through all three stages equal to the CFR model
+       playing, and the rows then play through all three stages equal to the CFR model;
+       ``tb_out_pair``: a linked lead and partner bit-exact against the reference, a pin fault
+       on the lead, peak and average over-power on each half within 16 clocks, the partner's
+       pin ignored, mode changes, full-scale blocks of 2^15 clocks with a 2^48 wide block sum
+       (W-9)
    * - ``dv/units/cfr_stage``
      - one stage against an independent reference: isolated and dense peaks, windows and
        ties, threshold and enable changes, a bank switch while pulses play, an import into
        the idle bank, random settings, reset mid-stream, misses with bank switches at the
        closest spacing allowed, switches closer than that stopped by the stage's input check
-       (``miss_chain_7``), and output saturation
+       (``miss_chain_7``), and output saturation; pulse lengths with the generator busy time
+       measured at eight lengths, the busy boundary, a full queue and late peaks (W-2);
+       ``tb_cfr_stage_wide``: a linked lead and partner stage bit-exact against the reference
+       with isolated peaks on both lanes, window edges at every half width with a window of 0
+       acting as 1 (W-8), dense peaks with all three kinds of miss, and the pair in normal
+       mode; ``test_ref_wide``: the reference's wide pulse placement against a direct
+       convolution with the 509-tap pulse (W-1)
    * - ``dv/units/cfr_store``
      - the clipper bit-exact at its depth with marker and clip events, the clipper in reset,
        pulse rows into the idle bank while the stage reads the busy one, and one row write
@@ -50,11 +68,15 @@ Unit tests
    * - ``dv/units/cfr_tb``
      - ``mtp_cfr`` against the CFR model: random configurations and commits, generators
        running out, two NR carriers with a designed pulse, pulses straddling a bank switch, a
-       bank rewritten after a switch, and one stage alone
+       bank rewritten after a switch, and one stage alone; ``tb_cfr_tb_wide``: two whole CFRs
+       linked as a wide pair through three stages and the clipper of each lane
    * - ``dv/units/dpd``, ``dv/units/dpd_tb``
      - a basic test, and the predistorter's own testbench: random LUTs on every
        branch, bank swaps under writes with a check that no pair mixes banks, latency in
-       every mode, reset in traffic
+       every mode, reset in traffic; ``tb_dpd_wide`` and ``tb_dpd_wide_tb``: a linked lead and
+       partner bit-exact against the wide reference, with cross terms whose delays cross the
+       lane boundary, owned bank swaps and LUT writes in wide traffic, mode changes, reset in
+       traffic, the wide half-band response against SciPy
    * - ``dv/units/obs``
      - captures against the real capture memory, DC removal, marks and counts, flatline,
        ratio window, marker discard and retry, no free slot, reset in a capture
@@ -89,7 +111,8 @@ Unit tests
        reference, bank swap and rollback, three rejects to freeze and unfreeze, aborts in
        every step, a commit change at acceptance, import and readback, reset in a job, random
        jobs, a PA fault that clears a hold, a transmit change, PA fault or enable toggle
-       before the take, flagged by the scheduler (RV-4), and ``judge_sweep_chains``: the 286 chains of the judge sweep's CI subset, every
+       before the take, flagged by the scheduler (RV-4), the clear of both chains of a pair at
+       an accepted mode change (``mode_change_clear``), and ``judge_sweep_chains``: the 286 chains of the judge sweep's CI subset, every
        end against the unit's reference and the outcome rule applied to what the unit did;
        ``test_coef_judge_constants``: the 1 dB and 2 dB boundaries and the capture-length
        scale against a judge written from the specification, failed by a one-ulp change of
@@ -125,6 +148,29 @@ Top-level tests
    * - ``dv/tests/test_top_pa.py``
      - a pin fault mid-traffic, peak and average over-power, ramp steps at enable, a reset
        with latched faults and a PA_STATUS read in the first clock out of reset
+   * - ``dv/tests/test_top_wide.py``
+     - the two-chain build with pair 0 wide: carriers at -150 and +150 MHz bit-exact on both
+       DAC ports with three stages, the clipper and a random LUT, peaks played on both lanes
+       (W-1), the lead's counters and the partner's ports idle, framed on 2, 4 and 8 lanes;
+       the PAR and EVM targets; latency of 688 clocks in normal, wide and normal mode again,
+       and on the four-chain build with pair 0 wide and chains 2 and 3 normal; image
+       rejection and NCO spurs; a layout change; mode changes refused with REASON 4 and
+       MODE_CAUSE, banks invalid after a change and a clean start of the new mode; pulse and
+       LUT bank switches with imports while the old bank drains, with no mixed bank in any
+       clock; a pin fault on the lead, over-power on each half and the partner's pin ignored;
+       reset in traffic with a write in the first clock after it; the queue-full miss (W-2);
+       refusals with a trial, job, capture and import in flight and old banks refused after a
+       change (W-3); LUT and coefficient imports to the partner refused (W-4); REASON 5 (W-6);
+       a window of 0 (W-8); a 2^48 block sum (W-9); a pulse bank whose halves come from two
+       pulses (W-10); a spectral smoke case
+   * - ``dv/tests/test_top_wide_model.py``
+     - both DAC ports of a wide pair against the transmit model of the mode in bypass, and
+       with two CFR stages of pulse length 40 and a random LUT with cross terms
+   * - ``dv/tests/test_wide_env.py``
+     - the wide test helpers and the wide JESD204 transport on model data: lane order, frame
+       layout on 1 to 8 lanes and its deframer, the comparison rejecting a shift or one wrong
+       sample, the odd DAC samples as the CFR output, the pulse halves, the fault ramp and the
+       specification's +150 MHz NCO word
    * - ``dv/tests/test_top_env.py``
      - the test environment on its own: the strobe stream, the DAC comparison accepting the
        model and rejecting a shift or one wrong sample, the commit timing example, the
@@ -234,6 +280,13 @@ Top-level tests
        ``dv/model/test_protect_model.py``
      - the alignment, capture, CFR, engine, filter, transmit and PA protection models against
        direct computations, SciPy and the examples of the specification
+   * - ``dv/model/test_wide_model.py``, ``dv/model/test_cfr_queue_model.py``,
+       ``dv/model/test_commit_rules_model.py``
+     - the 400 MHz mode model: the wide DUC sets and NCO against SciPy and the limits, the
+       wide half-band against ``upfirdn``, wide pulse placement against a direct convolution of
+       the 509-tap pulse for single and overlapping peaks (W-1), the peak queue and row lead
+       against a clock-by-clock transcription, equal latency in both modes, the commit and
+       import rules of a mode change with their reasons and causes
 
 Coverage
 --------
