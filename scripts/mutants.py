@@ -40,7 +40,7 @@ OPERATORS = [
 ]
 
 # Rows that left the table because their line was deleted; their numbers are not reused
-RETIRED = ["06", "07", "16", "28", "33"]
+RETIRED = ["06", "07", "16", "26", "28", "33"]
 
 CONTROL = re.compile(
     r"\b(if|case|valid|ready|state|count|enable|marker|strobe|bank|pointer|ptr|busy|pending|"
@@ -162,7 +162,7 @@ def draw(unit, share, test, replace=False, since=None, file_tests=()):
     write_table(rows)
 
 
-def locate(lines, index, old, reach=60):
+def locate(lines, index, old, reach=200):
     """The drawn line, or the nearest line with the same text if edits above it moved it."""
     matches = [number for number, text in enumerate(lines) if text.strip() == old]
     near = [number for number in matches if abs(number - index) <= reach]
