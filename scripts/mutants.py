@@ -40,7 +40,7 @@ OPERATORS = [
 ]
 
 # Rows that left the table because their line was deleted; their numbers are not reused
-RETIRED = ["06", "07", "16", "26", "28", "33"]
+RETIRED = ["06", "07", "16", "26", "28", "33", "47"]
 
 CONTROL = re.compile(
     r"\b(if|case|valid|ready|state|count|enable|marker|strobe|bank|pointer|ptr|busy|pending|"
