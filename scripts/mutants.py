@@ -40,7 +40,7 @@ OPERATORS = [
 ]
 
 # Rows that left the table because their line was deleted; their numbers are not reused
-RETIRED = ["06", "07", "16", "26", "28", "33", "47"]
+RETIRED = ["06", "07", "16", "26", "28", "33", "47", "48"]
 
 CONTROL = re.compile(
     r"\b(if|case|valid|ready|state|count|enable|marker|strobe|bank|pointer|ptr|busy|pending|"
@@ -93,8 +93,12 @@ def candidate_lines(unit, since=None):
     added = added_lines(unit, since) if since else None
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
         in_checks = False
-        for number, text in enumerate(path.read_text().splitlines(), start=1):
+        source = path.read_text().splitlines()
+        for number, text in enumerate(source, start=1):
             stripped = text.strip()
+            # An elaboration check is an assertion too
+            if number < len(source) and source[number].strip().startswith(("$error", "$fatal")):
+                continue
             if stripped.startswith("`ifndef SYNTHESIS"):
                 in_checks = True
             if in_checks:
