@@ -746,6 +746,14 @@ its place. Rows M06 and M07 left it when the output stage was rewritten for PA p
 M25 and M26 were drawn in their place. Rows M28 and M33 left it when the reset of the data
 registers on their lines was removed, and M34 and M35 were drawn in their place.
 
+The RTL of the 400 MHz mode got its share in a second draw of eleven, from the lines that the
+mode added (``scripts/mutants.py draw --since``): cfr 4, cfg 3, out 2 and dpd 2, each with
+the test of the file it lies in. Row M26 left the table when the output stage was rewritten
+for the 16-clock fault path, which removed its line. Its replacement was drawn twice on an
+elaboration check (``if (LatOut != ...) $error``), which slang and Yosys refuse to elaborate
+when it is inverted, so M47 and M48 left the table as rows that do not build, elaboration
+checks are now left out of the draw like assertions, and M49 was drawn in their place.
+
 A mutant that survives gets a new test, or an equivalence proof with eqy whose configuration
 is in ``dv/mutants_equiv``, with the proof noted in the row:
 
@@ -753,17 +761,27 @@ is in ``dv/mutants_equiv``, with the proof noted in the row:
   eqy proves it equivalent.
 * M17 changes ``>`` to ``>=`` in a saturation whose limit is the value it returns, and eqy
   proves it equivalent.
+* M38 sets the reset value of a CFR generator's ``play_high_q`` to ones. Its one reader is
+  gated by ``play_q``, and the start that sets ``play_q`` loads it. A direct miter of the two
+  generators did not close in 25 minutes of abc pdr, so ``M38.sby`` proves by k-induction, in
+  both designs, that ``play_high_q`` holds the last start's value while ``play_q`` is set,
+  which with that one reader makes every output equal. The same run with a gate that loads a
+  wrong value at the start does not prove.
+* M39 sets the reset value of the peak qualifier's ``wide_above_q`` to ones. Its one reader
+  is gated by ``enable_cmp_q``, which is clear in the clock after reset. ``M39.sby`` proves a
+  miter of the two qualifiers equal with abc pdr, unbounded, and the same miter against a
+  gate whose ``enable_cmp_q`` is stuck at one fails at step 33.
 
-Two survivors are waived, the most the rules allow:
+One survivor is waived, and the rules allow two. M26 was waived too until its line left the
+table:
 
 * M12 sets the reset value of the DUC's three-clock strobe delay to ones. The delay refills
   with the real strobe within three clocks of reset, while every carrier is still inactive
   and the NCO word is still zero until the first commit, so no output can differ. eqy pairs
   the register in both designs and reports its next-state functions as different, so it
   cannot prove this, and a partitioned run did not finish in 15 minutes.
-* M26 sets the reset value of the average detector's enable stage to one. That value lasts
-  one clock, in which the block mean it gates is still zero and cannot exceed any threshold,
-  so no output can differ. eqy cannot show this for the same reason as for M12.
+* M26 (left the table) set the reset value of the average detector's enable stage to one.
+  That value lasted one clock, in which the block mean it gated was still zero.
 
 PA protection tests
 -------------------

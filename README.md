@@ -173,7 +173,7 @@ specification's limit or says that none is set.
 | line and branch coverage, four-chain RTL | 90% each | 99.2% of lines, 98.9% of branches | `make coverage` | `.ci/run` on a clean clone |
 | cover points of the test plan | every point hit | 73 of 73 | `make coverage` | `.ci/run` on a clean clone |
 | proofs and their deliberate test bugs | every proof holds, every test bug fails | 9 proofs hold, 12 test bugs caught | `make formal` | `.ci/run` on a clean clone |
-| mutants | each killed, proved equivalent or waived (at most two) | 26 killed, 2 equivalent (M10, M17), 2 waived (M12, M26) | `make mutants` | `.ci/run` on a clean clone |
+| mutants | each killed, proved equivalent or waived (at most two) | 36 killed, 4 equivalent (M10, M17, M38, M39), 1 waived (M12) | `make mutants` | `.ci/run` on a clean clone |
 | CI time, 8 cores | half an hour (the requirements' aim) | 1,136 s, 387 passed and 0 failed, on this release's code (a layout up to global routing and two synthesis runs shared the machine for its first 15 minutes) | `bash .ci/run` | a clean clone with an empty HOME |
 | CI time, 2 cores | none set; CI stops a run at two hours | 4,153 s, 378 passed and 0 failed, on the tree before the review fixes of this release and their nine new tests | `taskset -c 0,1 bash .ci/run` | a clean clone with an empty HOME, layout runs on the other six cores |
 | setup slack before layout at 2.713 ns, worst unit | not negative | 835 ps (CFR) | `make timing` | `doc/implementation.rst`, Synthesis |
@@ -236,10 +236,11 @@ over the RTL of the four-chain build. The lowest unit is the top level, with 90.
 and 87.5% of branches. The 18 exclusions are listed with their reasons in
 `dv/cover/exclusions.tsv`.
 
-The 30 mutants of `dv/mutants.tsv` are deliberate one-line test bugs, each applied to a copy
-of `rtl/` and run against its test (`make mutants`). In the CI run of this release, 26 were
-killed, M10 and M17 survived and are proved equivalent by eqy (`dv/mutants_equiv`), and M12
-and M26 survived and are waived with their reasons.
+The 41 mutants of `dv/mutants.tsv` are deliberate one-line test bugs, each applied to a copy
+of `rtl/` and run against its test (`make mutants`): the 30 of the first draw less M26, whose
+line the output stage's rewrite removed, and a second draw of eleven from the RTL of the
+400 MHz mode with one replacement for M26. 36 are killed, M10 and M17 are proved equivalent
+by eqy and M38 and M39 by sby (`dv/mutants_equiv`), and M12 is waived with its reason.
 
 `.ci/run` on a clean clone of this release's code with an empty HOME, on 8 cores, ended with
 387 passed and 0 failed in 1,136 s. The instrumented test run took 1,121 s with all 353 tests
