@@ -108,6 +108,11 @@ builds. These parts of the mode are not built or not shown yet.
        still enabled, because the design had ended the job before the next commit, and a held
        capture slot as a cause is not tested. The deliberate test bugs of the top-level wide
        cases were faults at the ports, and ``mixed_pairs_latency`` was not run against one.
+   * - repeated testbench code
+     - The pair testbenches of the DUC, predistorter, CFR stage and output stage and the pair
+       proofs repeat parts of their single-chain counterparts (the duplicates report pairs
+       ``tb_duc_pair.py`` with ``tb_duc.py`` over 36 lines, and the pair proof harnesses with
+       ``mtp_fv_pulse_banks.sv``), which were not folded into shared code.
    * - half-band saturation after reset
      - The half-band filter's saturation event stays off for about the first ten samples
        after reset, which the transmit specification does not state. This was already so
@@ -142,12 +147,15 @@ the reset path is untimed.
 Continuous integration time
 ---------------------------
 
-``.ci/run`` holds coverage and the proofs and aims at half an hour. On a clean clone of this
-release's code with an empty HOME and 8 cores it took 1,136 seconds and ended with 387 passed
-and 0 failed, so the aim is met there. On 2 cores (``taskset -c 0,1``) only the tree before the
-review fixes of this release and their nine new tests has run, in 4,153 seconds with 378 passed
-and 0 failed, while layout runs held the other six cores. That is more than the aim but inside
-CI's two-hour limit, and the 2-core time of this release's code is not measured.
+``.ci/run`` holds coverage and the proofs and aims at half an hour. On a clean clone of the
+current code with the 400 MHz mode, an empty HOME and 8 cores with nothing else running, it took
+2,020 seconds and ended with 516 passed and 0 failed, so the aim is missed by 220 seconds. The
+instrumented test run alone took 1,986 seconds. Release 1.1's code took 1,136 seconds, and the
+mode added 118 tests, a build of the two-chain top, three proofs and eleven mutants. The 2-core
+time (``taskset -c 0,1``) was not measured. On release 1.1's tree before its review fixes it
+was 4,153 seconds, 3.7 times the 8-core time, and the same ratio gives about 7,400 seconds now,
+which is over CI's two-hour limit. The run has to be cut down before CI runs on 2 cores,
+without dropping or weakening a check.
 
 In an earlier run on a machine shared with two layout runs and the four-chain timing, mutant
 M02 ran into the mutant runner's 20-minute wall-clock limit, and the model's speed test failed

@@ -326,8 +326,8 @@ Figures
 
 ``make coverage`` prints the line and branch figures of each unit and the total, then the count
 of every cover point. The figures below come from the instrumented test run of ``.ci/run`` on a
-clean clone of this release's code (179 coverage files merged). Every one of the 73 cover
-points was hit.
+clean clone of the current code with the 400 MHz mode (216 coverage files merged). Every one
+of the 73 cover points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -354,20 +354,20 @@ points was hit.
      - 59 / 59
      - 100.0
    * - cfg
-     - 761 / 765
+     - 883 / 887
      - 99.5
-     - 296 / 303
-     - 97.7
+     - 333 / 340
+     - 97.9
    * - cfr
-     - 313 / 313
+     - 473 / 473
      - 100.0
-     - 115 / 115
+     - 189 / 189
      - 100.0
    * - coef
-     - 730 / 732
-     - 99.7
-     - 342 / 344
+     - 775 / 780
      - 99.4
+     - 357 / 360
+     - 99.2
    * - common
      - 631 / 632
      - 99.8
@@ -379,14 +379,14 @@ points was hit.
      - 123 / 124
      - 99.2
    * - dpd
-     - 192 / 192
+     - 263 / 263
      - 100.0
-     - 73 / 73
+     - 96 / 96
      - 100.0
    * - duc
-     - 168 / 168
+     - 179 / 179
      - 100.0
-     - 48 / 48
+     - 58 / 58
      - 100.0
    * - obs
      - 288 / 288
@@ -394,20 +394,20 @@ points was hit.
      - 102 / 104
      - 98.1
    * - out
-     - 179 / 179
+     - 205 / 205
      - 100.0
-     - 53 / 53
+     - 67 / 67
      - 100.0
    * - top
-     - 49 / 54
-     - 90.7
-     - 14 / 16
-     - 87.5
+     - 71 / 76
+     - 93.4
+     - 20 / 22
+     - 90.9
    * - **total**
-     - 5,457 / 5,502
+     - 5,914 / 5,962
      - 99.2
-     - 2,255 / 2,279
-     - 98.9
+     - 2,434 / 2,459
+     - 99.0
 
 The top level is the lowest unit, with two of its branches missed, and no exclusion was added
 for it.
