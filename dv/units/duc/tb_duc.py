@@ -306,48 +306,67 @@ async def filter_response(dut):
     for seg in range(2):
         first = 1 + seg * segment + taps_per_phase
         last = 1 + (seg + 1) * segment
-        estimates = [np.zeros(model.TAPS) for _ in range(2)]
-        for p in range(model.INTERP):
-            rows, target = [], []
-            for r in range(2):
-                for k in range(first, last):
-                    row = [inputs[c, r, k - j] for c in range(2) for j in range(taps_per_phase)]
-                    rows.append(row)
-                    target.append(rails[r][3 * k + p])
-            solution, *_ = np.linalg.lstsq(np.array(rows), np.array(target, dtype=np.float64), rcond=None)
-            for c in range(2):
-                estimates[c][p :: model.INTERP] = solution[c * taps_per_phase : (c + 1) * taps_per_phase]
+        estimates = identify_taps(
+            inputs, lambda p, r, k: rails[r][3 * k + p], first, last, model.TAPS, model.INTERP, taps_per_phase
+        )
         for c in range(2):
             bw_class = 2 * seg + c
             edge = edges[bw_class]
             stop = FS_CARRIER - edge
-            measured = response_figures(estimates[c], edge, stop)
             design = signal.remez(
                 model.TAPS, [0, edge, stop, FS_COMPOSITE / 2], [1, 0], fs=FS_COMPOSITE
             )
-            reference = response_figures(design * model.INTERP, edge, stop)
-            freq, rtl_resp = signal.freqz(estimates[c], worN=4096, fs=FS_COMPOSITE)
-            _, ref_resp = signal.freqz(design * model.INTERP, worN=4096, fs=FS_COMPOSITE)
-            band = freq <= edge
-            deviation = float(np.max(np.abs(20 * np.log10(np.abs(rtl_resp[band]) / np.abs(ref_resp[band])))))
-            figures[bw_class] = {
-                "passband_edge_mhz": edge / 1e6,
-                "ripple_db": measured[0],
-                "image_rejection_db": measured[1],
-                "scipy_ripple_db": reference[0],
-                "scipy_image_rejection_db": reference[1],
-                "passband_deviation_from_scipy_db": deviation,
-            }
+            figures[bw_class] = class_figures(estimates[c], design * model.INTERP, edge, FS_COMPOSITE)
             dut._log.info("class %d: %s", bw_class, figures[bw_class])
     write_figures("filter_response", figures)
+    check_class_figures(figures, "class")
+
+
+def identify_taps(inputs, output, first, last, taps, interp, per_phase):
+    """Least-squares estimate of both carriers' interpolation filters.
+
+    output(p, r, k) is rail r of output phase p for input strobe k."""
+    estimates = [np.zeros(taps) for _ in range(2)]
+    for p in range(interp):
+        rows, target = [], []
+        for r in range(2):
+            for k in range(first, last):
+                rows.append([inputs[c, r, k - j] for c in range(2) for j in range(per_phase)])
+                target.append(output(p, r, k))
+        solution, *_ = np.linalg.lstsq(np.array(rows), np.array(target, dtype=np.float64), rcond=None)
+        for c in range(2):
+            estimates[c][p::interp] = solution[c * per_phase : (c + 1) * per_phase]
+    return estimates
+
+
+def class_figures(estimate, design, edge, fs):
+    """Ripple and image rejection of an identified filter and of its SciPy design."""
+    stop = FS_CARRIER - edge
+    measured = response_figures(estimate, edge, stop, fs)
+    reference = response_figures(design, edge, stop, fs)
+    freq, rtl_resp = signal.freqz(estimate, worN=4096, fs=fs)
+    _, ref_resp = signal.freqz(design, worN=4096, fs=fs)
+    band = freq <= edge
+    deviation = float(np.max(np.abs(20 * np.log10(np.abs(rtl_resp[band]) / np.abs(ref_resp[band])))))
+    return {
+        "passband_edge_mhz": edge / 1e6,
+        "ripple_db": measured[0],
+        "image_rejection_db": measured[1],
+        "scipy_ripple_db": reference[0],
+        "scipy_image_rejection_db": reference[1],
+        "passband_deviation_from_scipy_db": deviation,
+    }
+
+
+def check_class_figures(figures, label):
     for bw_class, fig in figures.items():
-        assert fig["image_rejection_db"] >= 60.0, f"class {bw_class} image rejection {fig['image_rejection_db']:.1f} dB"
-        assert fig["ripple_db"] <= 0.1, f"class {bw_class} passband ripple {fig['ripple_db']:.3f} dB"
-        assert fig["passband_deviation_from_scipy_db"] <= 0.1, f"class {bw_class} departs from the SciPy design"
+        assert fig["image_rejection_db"] >= 60.0, f"{label} {bw_class} image rejection {fig['image_rejection_db']:.1f} dB"
+        assert fig["ripple_db"] <= 0.1, f"{label} {bw_class} passband ripple {fig['ripple_db']:.3f} dB"
+        assert fig["passband_deviation_from_scipy_db"] <= 0.1, f"{label} {bw_class} departs from the SciPy design"
 
 
-def response_figures(taps, edge, stop):
-    freq, resp = signal.freqz(taps, worN=1 << 15, fs=FS_COMPOSITE)
+def response_figures(taps, edge, stop, fs):
+    freq, resp = signal.freqz(taps, worN=1 << 15, fs=fs)
     mag = np.abs(resp)
     band = mag[freq <= edge]
     ripple = 20 * np.log10(band.max() / band.min())
@@ -374,23 +393,27 @@ async def nco_spurs(dut):
     end = 3 * count + LAT_DUC
     words_out = trace["composite"][end - length : end]
     samples = np.array([model.signed16(w) + 1j * model.signed16(w >> 16) for w in words_out])
+    worst = worst_spur(samples, fcws)
+    figures = {"worst_spur_dbc": worst, "fcw": [f"0x{f:08X}" for f in fcws]}
+    dut._log.info("NCO spurs: %s", figures)
+    write_figures("nco_spurs", figures)
+    assert worst <= -80.0, f"NCO spur at {worst:.1f} dBc"
+
+
+def worst_spur(samples, fcws):
+    """Largest spur outside the carriers' main lobes, in dB below the weaker carrier."""
+    length = len(samples)
     window = signal.windows.blackmanharris(length)
     spectrum = np.abs(np.fft.fft(samples * window)) ** 2
-    figures = {}
     mask = np.ones(length, dtype=bool)
     carriers = []
-    for c, fcw in enumerate(fcws):
+    for fcw in fcws:
         signed = fcw - (1 << 32) if fcw & (1 << 31) else fcw
         centre = int(round(signed / (1 << 32) * length)) % length
         lobe = [(centre + d) % length for d in range(-8, 9)]
         carriers.append(spectrum[lobe].max())
         mask[lobe] = False
-    worst = float(10 * np.log10(spectrum[mask].max() / min(carriers)))
-    figures["worst_spur_dbc"] = worst
-    figures["fcw"] = [f"0x{f:08X}" for f in fcws]
-    dut._log.info("NCO spurs: %s", figures)
-    write_figures("nco_spurs", figures)
-    assert worst <= -80.0, f"NCO spur at {worst:.1f} dBc"
+    return float(10 * np.log10(spectrum[mask].max() / min(carriers)))
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")

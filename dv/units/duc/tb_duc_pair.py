@@ -19,9 +19,13 @@ from tb_duc import (
     FS_CARRIER,
     chain,
     check,
+    check_class_figures,
+    class_figures,
+    identify_taps,
     pack_chain,
     passband_edges,
     random_word,
+    worst_spur,
     write_figures,
 )
 
@@ -319,53 +323,26 @@ async def wide_filter_response(dut):
     for seg in range(2):
         first = 1 + seg * segment + per_phase
         last = 1 + (seg + 1) * segment
-        estimates = [np.zeros(model.WIDE_TAPS) for _ in range(2)]
-        for p in range(model.WIDE_INTERP):
-            lane = HALVES[p % 2]
-            rows, target = [], []
-            for r in range(2):
-                for k in range(first, last):
-                    rows.append([inputs[c, r, k - j] for c in range(2) for j in range(per_phase)])
-                    target.append(rails[lane][r][3 * k + p // 2])
-            solution, *_ = np.linalg.lstsq(np.array(rows), np.array(target, dtype=np.float64), rcond=None)
-            for c in range(2):
-                estimates[c][p :: model.WIDE_INTERP] = solution[c * per_phase : (c + 1) * per_phase]
+        estimates = identify_taps(
+            inputs,
+            lambda p, r, k: rails[HALVES[p % 2]][r][3 * k + p // 2],
+            first,
+            last,
+            model.WIDE_TAPS,
+            model.WIDE_INTERP,
+            per_phase,
+        )
         for c in range(2):
             bw_class = 2 * seg + c
             edge = edges[bw_class]
             stop = FS_CARRIER - edge
-            measured = wide_response_figures(estimates[c], edge, stop)
             design = signal.remez(
                 model.WIDE_TAPS, [0, edge, stop, FS_WIDE / 2], [1, 0], weight=[1, 10], fs=FS_WIDE, maxiter=100
             )
-            reference = wide_response_figures(design * model.WIDE_INTERP, edge, stop)
-            freq, rtl_resp = signal.freqz(estimates[c], worN=4096, fs=FS_WIDE)
-            _, ref_resp = signal.freqz(design * model.WIDE_INTERP, worN=4096, fs=FS_WIDE)
-            band = freq <= edge
-            deviation = float(np.max(np.abs(20 * np.log10(np.abs(rtl_resp[band]) / np.abs(ref_resp[band])))))
-            figures[bw_class] = {
-                "passband_edge_mhz": edge / 1e6,
-                "ripple_db": measured[0],
-                "image_rejection_db": measured[1],
-                "scipy_ripple_db": reference[0],
-                "scipy_image_rejection_db": reference[1],
-                "passband_deviation_from_scipy_db": deviation,
-            }
+            figures[bw_class] = class_figures(estimates[c], design * model.WIDE_INTERP, edge, FS_WIDE)
             dut._log.info("wide class %d: %s", bw_class, figures[bw_class])
     write_figures("wide_filter_response", figures)
-    for bw_class, fig in figures.items():
-        assert fig["image_rejection_db"] >= 60.0, f"wide class {bw_class} image rejection {fig['image_rejection_db']:.1f} dB"
-        assert fig["ripple_db"] <= 0.1, f"wide class {bw_class} passband ripple {fig['ripple_db']:.3f} dB"
-        assert fig["passband_deviation_from_scipy_db"] <= 0.1, f"wide class {bw_class} departs from the SciPy design"
-
-
-def wide_response_figures(taps, edge, stop):
-    freq, resp = signal.freqz(taps, worN=1 << 15, fs=FS_WIDE)
-    mag = np.abs(resp)
-    band = mag[freq <= edge]
-    ripple = 20 * np.log10(band.max() / band.min())
-    rejection = 20 * np.log10(band.mean() / mag[freq >= stop].max())
-    return float(ripple), float(rejection)
+    check_class_figures(figures, "wide class")
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
@@ -389,17 +366,7 @@ async def wide_nco_spurs(dut):
 
     end = 3 * count
     samples = wide_stream(traces, end - per_lane, per_lane)
-    window = signal.windows.blackmanharris(length)
-    spectrum = np.abs(np.fft.fft(samples * window)) ** 2
-    mask = np.ones(length, dtype=bool)
-    carriers = []
-    for fcw in fcws:
-        signed = fcw - (1 << 32) if fcw & (1 << 31) else fcw
-        centre = int(round(signed / (1 << 32) * length)) % length
-        lobe = [(centre + d) % length for d in range(-8, 9)]
-        carriers.append(spectrum[lobe].max())
-        mask[lobe] = False
-    worst = float(10 * np.log10(spectrum[mask].max() / min(carriers)))
+    worst = worst_spur(samples, fcws)
     figures = {"worst_spur_dbc": worst, "fcw": [f"0x{f:08X}" for f in fcws]}
     dut._log.info("wide NCO spurs: %s", figures)
     write_figures("wide_nco_spurs", figures)
