@@ -14,6 +14,15 @@ FIRST_CHECKED = 12
 DRAIN_STALL_LIMIT = 1024
 RESET_CFG = dict(bypass=1, lut_bank=0, branch_en=0, cross_d=[0] * 4, cross_e=[0] * 4)
 IDENTITY = (16384, 0)
+LUT_WRITE_PORTS = (
+    "lut_wr_valid",
+    "lut_wr_chain",
+    "lut_wr_bank",
+    "lut_wr_branch",
+    "lut_wr_entry",
+    "lut_wr_i",
+    "lut_wr_q",
+)
 
 
 def signed16(value):
@@ -26,6 +35,8 @@ def pack2(values):
 
 class Harness:
     """Drives one composite sample per clock, commits and LUT writes, and records the outputs."""
+
+    INPUTS = ("in_i", "in_q", "in_marker")
 
     def __init__(self, dut, seed):
         self.dut = dut
@@ -44,17 +55,9 @@ class Harness:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
         dut.rst_n.value = 0
-        dut.in_i.value = 0
-        dut.in_q.value = 0
-        dut.in_marker.value = 0
+        for name in self.INPUTS + LUT_WRITE_PORTS:
+            getattr(dut, name).value = 0
         self.apply_cfg()
-        dut.lut_wr_valid.value = 0
-        dut.lut_wr_chain.value = 0
-        dut.lut_wr_bank.value = 0
-        dut.lut_wr_branch.value = 0
-        dut.lut_wr_entry.value = 0
-        dut.lut_wr_i.value = 0
-        dut.lut_wr_q.value = 0
         for _ in range(5):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -110,14 +113,7 @@ class Harness:
 
             write = self.write_queue[0] if self.write_queue else None
             if write:
-                bank, branch, entry, value = write
-                dut.lut_wr_valid.value = 1
-                dut.lut_wr_chain.value = self.rng.randrange(4)
-                dut.lut_wr_bank.value = bank
-                dut.lut_wr_branch.value = branch
-                dut.lut_wr_entry.value = entry
-                dut.lut_wr_i.value = value[0] & 0xFFFF
-                dut.lut_wr_q.value = value[1] & 0xFFFF
+                self.drive_write(self.rng.randrange(4), *write)
             else:
                 dut.lut_wr_valid.value = 0
 
@@ -129,6 +125,16 @@ class Harness:
                     self.writes_accepted.append((self.cycle,) + write)
                     self.write_queue.pop(0)
             self.cycle += 1
+
+    def drive_write(self, chain, bank, branch, entry, value):
+        dut = self.dut
+        dut.lut_wr_valid.value = 1
+        dut.lut_wr_chain.value = chain
+        dut.lut_wr_bank.value = bank
+        dut.lut_wr_branch.value = branch
+        dut.lut_wr_entry.value = entry
+        dut.lut_wr_i.value = value[0] & 0xFFFF
+        dut.lut_wr_q.value = value[1] & 0xFFFF
 
     async def drain(self, source):
         """Run until every queued write is accepted, failing if none is taken for too long."""

@@ -1,32 +1,17 @@
 """cocotb tests of two linked predistorters against the wide-chain reference in ref_dpd."""
 
-import random
-
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 from scipy import signal
 
 import ref_dpd
 from mtp_model import filters, tables
+from tb_dpd import FIRST_CHECKED, IDENTITY, LAT_HB, LAT_TOTAL, Harness, random_lut, signed16
 
-LAT_HB = 16
-LAT_TOTAL = 48
-FIRST_CHECKED = 12
-DRAIN_STALL_LIMIT = 1024
 RESET_CFG = dict(wide=0, bypass=1, lut_bank=0, branch_en=0, cross_d=[0] * 4, cross_e=[0] * 4)
-IDENTITY = (16384, 0)
 WIDE_RATE_MHZ = 2 * filters.DAC_RATE_MHZ
 HALVES = ("lead", "partner")
-
-
-def signed16(value):
-    return value.to_signed()
-
-
-def pack2(values):
-    return sum((v & 3) << (2 * k) for k, v in enumerate(values))
 
 
 def rail_pair(word):
@@ -36,43 +21,20 @@ def rail_pair(word):
     return (rails[0], rails[1]), (rails[2], rails[3])
 
 
-class PairHarness:
+class PairHarness(Harness):
     """Drives both composite lanes, commits and LUT writes, and records both halves."""
 
+    INPUTS = ("in0_i", "in0_q", "in1_i", "in1_q", "in_marker")
+
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.cycle = 0
-        self.inputs = []
-        self.commits = []
-        self.write_queue = []
-        self.writes_accepted = []
-        self.outputs = {}
+        super().__init__(dut, seed)
         self.cfg = dict(RESET_CFG)
         self.pending_apply = False
-        self.pending_marker = False
         self.marker_wait = 0
 
-    async def reset(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
-        dut.rst_n.value = 0
-        for name in ("in0_i", "in0_q", "in1_i", "in1_q", "in_marker", "lut_wr_valid", "lut_wr_chain",
-                     "lut_wr_bank", "lut_wr_branch", "lut_wr_entry", "lut_wr_i", "lut_wr_q"):
-            getattr(dut, name).value = 0
-        self.apply_cfg()
-        for _ in range(5):
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
-
     def apply_cfg(self):
-        dut = self.dut
-        dut.cfg_wide.value = self.cfg["wide"]
-        dut.cfg_bypass.value = self.cfg["bypass"]
-        dut.cfg_lut_bank.value = self.cfg["lut_bank"]
-        dut.cfg_branch_en.value = self.cfg["branch_en"]
-        dut.cfg_cross_d.value = pack2(self.cfg["cross_d"])
-        dut.cfg_cross_e.value = pack2(self.cfg["cross_e"])
+        self.dut.cfg_wide.value = self.cfg["wide"]
+        super().apply_cfg()
 
     def commit(self, lead=0, **fields):
         """New configuration, shown from the next clock on, with the marker lead clocks later."""
@@ -84,13 +46,6 @@ class PairHarness:
     def write_lut(self, bank, branch, entries, chain=0):
         for entry, value in enumerate(entries):
             self.write_queue.append((chain, bank, branch, entry, value))
-
-    def random_sample(self):
-        roll = self.rng.random()
-        if roll < 0.05:
-            return (self.rng.choice([-32768, 32767]), self.rng.choice([-32768, 32767]))
-        scale = 32767 if roll < 0.3 else 16000
-        return (self.rng.randint(-scale, scale), self.rng.randint(-scale, scale))
 
     def record(self):
         dut = self.dut
@@ -136,14 +91,8 @@ class PairHarness:
 
             write = self.write_queue[0] if self.write_queue else None
             if write:
-                chain, bank, branch, entry, value = write
-                dut.lut_wr_valid.value = 1
-                dut.lut_wr_chain.value = chain
-                dut.lut_wr_bank.value = bank
-                dut.lut_wr_branch.value = branch
-                dut.lut_wr_entry.value = entry
-                dut.lut_wr_i.value = value[0] & 0xFFFF
-                dut.lut_wr_q.value = value[1] & 0xFFFF
+                chain = write[0]
+                self.drive_write(*write)
             else:
                 dut.lut_wr_valid.value = 0
 
@@ -157,14 +106,6 @@ class PairHarness:
                 self.writes_accepted.append((self.cycle, targets) + write[1:])
                 self.write_queue.pop(0)
             self.cycle += 1
-
-    async def drain(self, source):
-        stalled = 0
-        while self.write_queue:
-            taken = len(self.writes_accepted)
-            await self.run(16, source)
-            stalled = 0 if len(self.writes_accepted) > taken else stalled + 16
-            assert stalled < DRAIN_STALL_LIMIT, f"no LUT write taken for {stalled} cycles"
 
     def per_clock(self):
         cfgs = []
@@ -246,10 +187,6 @@ def two_lane_source(h):
     if h.cycle < 20:
         return (0, 0), (0, 0)
     return h.random_sample(), h.random_sample()
-
-
-def random_lut(rng, span):
-    return [(16384 + rng.randint(-span, span), rng.randint(-span, span)) for _ in range(64)]
 
 
 def small_lut(rng, span):
