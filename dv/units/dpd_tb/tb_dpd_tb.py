@@ -88,9 +88,9 @@ def random_samples(rng, count, full_scale=0.1):
     return i, q
 
 
-def random_bank(rng):
+def random_bank(rng, span=12000):
     """One bank of random non-identity entries (branch, entry, rail), with a few at the rail limits."""
-    bank = rng.integers(-12000, 12001, size=(BRANCHES, LUT_ENTRIES, 2)).astype(np.int64)
+    bank = rng.integers(-span, span + 1, size=(BRANCHES, LUT_ENTRIES, 2)).astype(np.int64)
     bank[0, :, 0] += 16384
     extreme = rng.random((BRANCHES, LUT_ENTRIES, 2)) < 0.03
     bank[extreme] = rng.choice([-32768, 32767], extreme.sum())
@@ -161,6 +161,21 @@ class Plan:
         return configs
 
 
+class WriteQueue:
+    """LUT writes offered in order from the clock they arrive in."""
+
+    def __init__(self, arrivals):
+        self.arrivals = sorted(arrivals, key=lambda entry: entry[0])
+        self.arrived = 0
+        self.queue = deque()
+
+    def head(self, clock):
+        while self.arrived < len(self.arrivals) and self.arrivals[self.arrived][0] <= clock:
+            self.queue.extend(self.arrivals[self.arrived][1])
+            self.arrived += 1
+        return self.queue[0] if self.queue else None
+
+
 class Bench:
     """Drives a Plan one clock at a time and logs every port."""
 
@@ -192,9 +207,7 @@ class Bench:
         self.valid = np.zeros(length, dtype=bool)
         self.head = [None] * length
         self.accepted = []
-        arrivals = sorted(plan.writes, key=lambda entry: entry[0])
-        queue = deque()
-        arrival = 0
+        writes = WriteQueue(plan.writes)
         cfg_word = None
         rst_n = None
         for clock in range(length):
@@ -210,7 +223,7 @@ class Bench:
                 dut.out_of_reset.value = int(rst_n)
                 if not rst_n:
                     # A write source is reset with the unit, so pending writes are dropped.
-                    queue.clear()
+                    writes.queue.clear()
             word = (int(plan.marker[clock]) << 32) | ((int(plan.in_q[clock]) & RAIL_MASK) << 16) | (
                 int(plan.in_i[clock]) & RAIL_MASK)
             dut.composite.value = word
@@ -218,10 +231,7 @@ class Bench:
                 cfg_word = chain_cfg_word(self.cfg[clock], self.rng)
                 dut.chain_cfg.value = cfg_word
 
-            while arrival < len(arrivals) and arrivals[arrival][0] <= clock:
-                queue.extend(arrivals[arrival][1])
-                arrival += 1
-            head = queue[0] if queue else None
+            head = writes.head(clock)
             dut.lut_wr_valid.value = int(head is not None)
             if head is not None:
                 dut.lut_wr.value = head.packed()
@@ -232,8 +242,8 @@ class Bench:
             self.ready[clock] = bool(int(dut.lut_wr_ready.value))
             if head is not None and self.ready[clock] and rst_n:
                 self.accepted.append((clock, head))
-                queue.popleft()
-        self.left_in_queue = len(queue)
+                writes.queue.popleft()
+        self.left_in_queue = len(writes.queue)
         await FallingEdge(dut.clk)
 
 
@@ -260,7 +270,20 @@ def runs_of(plan):
     return runs
 
 
-class Checker:
+class ErrorLog:
+    """Errors of a check, the first 20 of them logged as they are found."""
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.log.error(text)
+        self.errors.append(text)
+
+    def finish(self, label):
+        if self.errors:
+            raise AssertionError(f"{label}: {len(self.errors)} errors, first: {self.errors[0]}")
+
+
+class Checker(ErrorLog):
     """Expected streams from the model and checks of the logged ports."""
 
     def __init__(self, bench, log):
@@ -272,11 +295,6 @@ class Checker:
         self.bank_use = self._bank_use()
         self.segments = {}
         self.expected = {}
-
-    def error(self, text):
-        if len(self.errors) < 20:
-            self.log.error(text)
-        self.errors.append(text)
 
     def _bank_use(self):
         """Bank selected for the sample presented in each clock; the reset bank outside runs."""
@@ -427,10 +445,6 @@ class Checker:
             taken = next((c for c, w in self.bench.accepted if c >= reference and w.bank == bank), None)
             times.append(None if taken is None else taken - reference)
         return times
-
-    def finish(self, label):
-        if self.errors:
-            raise AssertionError(f"{label}: {len(self.errors)} errors, first: {self.errors[0]}")
 
 
 def commit_lead(rng, limit):

@@ -1,8 +1,7 @@
 """cocotb tests of a linked predistorter pair in wide mode against the stream model on the wide stream."""
 
 import random
-from collections import deque
-from dataclasses import dataclass, replace
+from dataclasses import replace
 
 import cocotb
 import numpy as np
@@ -12,63 +11,27 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from mtp_model import transmit
 from mtp_model.config import BRANCHES, LUT_ENTRIES, DpdConfig
 from mtp_model.dpd_stream import predistort_constant, reset_config
+from tb_dpd_tb import (
+    CHAIN_CFG_WIDTH,
+    CLOCK_PS,
+    LAT_HB,
+    LATENCY,
+    RAIL_MASK,
+    ErrorLog,
+    Write,
+    WriteQueue,
+    chain_cfg_word,
+    random_bank,
+    runs_of,
+    unpack_pair,
+)
 
-CLOCK_PS = 2712
-LAT_HB = 16
-LAT_DPD = 32
-LATENCY = LAT_HB + LAT_DPD
 OWN_LAG = 2
 INITIAL_RESET = 40
 RESET_CLOCKS = 20
 
 # The filters report no saturation until their delay lines hold samples taken after reset
 QUIET_AFTER_RESET = 30
-
-CHAIN_CFG_WIDTH = 379
-DPD_SLICE_LSB = 158
-WIDE_BIT = 377
-RAIL_MASK = 0xFFFF
-
-
-@dataclass(frozen=True)
-class Write:
-    bank: int
-    branch: int
-    entry: int
-    i: int
-    q: int
-
-    def packed(self):
-        return ((int(self.bank) << 41) | (int(self.branch) << 38) | (int(self.entry) << 32)
-                | ((int(self.q) & RAIL_MASK) << 16) | (int(self.i) & RAIL_MASK))
-
-
-def chain_cfg_word(config, wide, rng):
-    cross_d = sum((d & 3) << (2 * k) for k, d in enumerate(config.cross_d))
-    cross_e = sum((e & 3) << (2 * k) for k, e in enumerate(config.cross_e))
-    dpd = ((int(config.bypass) << 25) | (config.lut_bank << 24) | (config.branch_en << 16)
-           | (cross_d << 8) | cross_e)
-    word = rng.getrandbits(CHAIN_CFG_WIDTH)
-    word &= ~(((1 << 26) - 1) << DPD_SLICE_LSB)
-    word &= ~(1 << WIDE_BIT)
-    return word | (dpd << DPD_SLICE_LSB) | (int(wide) << WIDE_BIT)
-
-
-def signed16(value):
-    value &= RAIL_MASK
-    return value - 0x10000 if value & 0x8000 else value
-
-
-def pair_of(word):
-    return tuple(signed16(word >> (16 * k)) for k in range(4)), (word >> 64) & 1
-
-
-def random_bank(rng):
-    bank = rng.integers(-9000, 9001, size=(BRANCHES, LUT_ENTRIES, 2)).astype(np.int64)
-    bank[0, :, 0] += 16384
-    extreme = rng.random((BRANCHES, LUT_ENTRIES, 2)) < 0.03
-    bank[extreme] = rng.choice([-32768, 32767], extreme.sum())
-    return bank
 
 
 def bank_writes(rng, bank_index, contents):
@@ -141,7 +104,7 @@ class Bench:
         dut.lut_wr.value = 0
         dut.lut_bank_own.value = 0
         dut.lut_bank_sel.value = 0
-        dut.chain_cfg.value = chain_cfg_word(reset_config(), False, self.rng)
+        dut.chain_cfg.value = chain_cfg_word(reset_config(), self.rng, False)
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
 
     async def run(self, plan):
@@ -156,16 +119,14 @@ class Bench:
         self.dpd = np.zeros((n, 2), dtype=np.int64)
         self.ready = np.zeros((n, 2), dtype=bool)
         self.accepted = []
-        arrivals = sorted(plan.writes, key=lambda entry: entry[0])
-        queue = deque()
-        arrival = 0
+        writes = WriteQueue(plan.writes)
         previous = None
         for clock in range(n):
             await FallingEdge(dut.clk)
-            self.lead[clock] = pair_of(dut.lead_pair.value.to_unsigned())
-            self.partner[clock] = pair_of(dut.partner_pair.value.to_unsigned())
-            self.lead_ref[clock] = pair_of(dut.lead_ref.value.to_unsigned())
-            self.partner_ref[clock] = pair_of(dut.partner_ref.value.to_unsigned())
+            self.lead[clock] = unpack_pair(dut.lead_pair.value.to_unsigned())
+            self.partner[clock] = unpack_pair(dut.partner_pair.value.to_unsigned())
+            self.lead_ref[clock] = unpack_pair(dut.lead_ref.value.to_unsigned())
+            self.partner_ref[clock] = unpack_pair(dut.partner_ref.value.to_unsigned())
             self.hb[clock] = (int(dut.lead_hb_sat.value), int(dut.partner_hb_sat.value))
             self.dpd[clock] = (dut.lead_dpd_sat.value.to_unsigned(), dut.partner_dpd_sat.value.to_unsigned())
 
@@ -173,21 +134,18 @@ class Bench:
             dut.rst_n.value = int(rst_n)
             dut.out_of_reset.value = int(rst_n)
             if not rst_n:
-                queue.clear()
+                writes.queue.clear()
             i0, q0, i1, q1 = (int(v) & RAIL_MASK for v in plan.lanes[clock])
             marker = int(plan.marker[clock])
             dut.lead_composite.value = (marker << 32) | (q0 << 16) | i0
             dut.partner_composite.value = (marker << 32) | (q1 << 16) | i1
             if cfgs[clock] is not previous:
-                dut.chain_cfg.value = chain_cfg_word(cfgs[clock][0], cfgs[clock][1], self.rng)
+                dut.chain_cfg.value = chain_cfg_word(cfgs[clock][0], self.rng, cfgs[clock][1])
                 previous = cfgs[clock]
             dut.lut_bank_own.value = int(plan.own[clock])
             dut.lut_bank_sel.value = int(plan.sel[clock])
 
-            while arrival < len(arrivals) and arrivals[arrival][0] <= clock:
-                queue.extend(arrivals[arrival][1])
-                arrival += 1
-            head = queue[0] if queue else None
+            head = writes.head(clock)
             dut.lut_wr_valid.value = int(head is not None)
             if head is not None:
                 dut.lut_wr.value = head.packed()
@@ -196,35 +154,18 @@ class Bench:
             self.ready[clock] = (bool(int(dut.lead_ready.value)), bool(int(dut.partner_ready.value)))
             if head is not None and rst_n and int(dut.lut_wr_ready.value):
                 self.accepted.append((clock, head))
-                queue.popleft()
-        self.left_in_queue = len(queue)
+                writes.queue.popleft()
+        self.left_in_queue = len(writes.queue)
         await FallingEdge(dut.clk)
 
 
-class Checker:
+class Checker(ErrorLog):
     def __init__(self, bench, plan, log):
         self.bench = bench
         self.plan = plan
         self.log = log
         self.errors = []
         self.cfgs = plan.cfg_per_clock()
-
-    def error(self, text):
-        if len(self.errors) < 20:
-            self.log.error(text)
-        self.errors.append(text)
-
-    def runs(self):
-        runs, clock = [], 0
-        while clock < self.plan.length:
-            if self.plan.rst_n[clock]:
-                start = clock
-                while clock < self.plan.length and self.plan.rst_n[clock]:
-                    clock += 1
-                runs.append((start, clock))
-            else:
-                clock += 1
-        return runs
 
     def lut_before(self, clock, start):
         lut = np.zeros((2, BRANCHES, LUT_ENTRIES, 2), dtype=np.int64)
@@ -249,7 +190,7 @@ class Checker:
 
     def check(self):
         compared = 0
-        for start, end in self.runs():
+        for start, end in ((run.start, run.end) for run in runs_of(self.plan)):
             per_clock = self.banks(start, end)
             first_wide = next(m for m, (_, wide) in enumerate(per_clock) if wide)
             if not all(wide for _, wide in per_clock[first_wide:]):
@@ -323,10 +264,6 @@ class Checker:
             self.error(f"{self.bench.left_in_queue} writes were never taken")
         return compared
 
-    def finish(self, label):
-        if self.errors:
-            raise AssertionError(f"{label}: {len(self.errors)} errors, first: {self.errors[0]}")
-
 
 def random_config(rng, bank, cross=True):
     return DpdConfig(
@@ -349,9 +286,9 @@ async def wide_owned_swaps_under_writes(dut):
     plan.lanes[INITIAL_RESET + QUIET_AFTER_RESET:] = random_lanes(rng, plan.length - INITIAL_RESET - QUIET_AFTER_RESET)
     base = INITIAL_RESET
     plan.commit(base + 150, DpdConfig(bypass=True, lut_bank=0), lead=90)
-    plan.writes.append((base + 151, bank_writes(rng, 1, random_bank(rng))))
+    plan.writes.append((base + 151, bank_writes(rng, 1, random_bank(rng, 9000))))
     plan.commit(base + 700, random_config(rng, 1), lead=300)
-    plan.writes.append((base + 700, bank_writes(rng, 0, random_bank(rng))))
+    plan.writes.append((base + 700, bank_writes(rng, 0, random_bank(rng, 9000))))
     plan.commit(base + 1400, random_config(rng, 0), lead=500)
     plan.writes.append((base + 1400, random_writes(rng, 1, 200)))
 
@@ -389,11 +326,11 @@ async def wide_reset_mid_traffic(dut):
     plan.lanes[INITIAL_RESET:INITIAL_RESET + QUIET_AFTER_RESET] = 0
     plan.lanes[after:after + QUIET_AFTER_RESET] = 0
     plan.commit(INITIAL_RESET, DpdConfig(bypass=True, lut_bank=0))
-    plan.writes.append((INITIAL_RESET, bank_writes(rng, 1, random_bank(rng))))
+    plan.writes.append((INITIAL_RESET, bank_writes(rng, 1, random_bank(rng, 9000))))
     plan.commit(INITIAL_RESET + 800, random_config(rng, 1), lead=200)
     plan.writes.append((INITIAL_RESET + 900, random_writes(rng, 0, 400)))
     plan.commit(after, DpdConfig(bypass=True, lut_bank=0))
-    plan.writes.append((after, bank_writes(rng, 1, random_bank(rng))))
+    plan.writes.append((after, bank_writes(rng, 1, random_bank(rng, 9000))))
     plan.commit(after + 800, random_config(rng, 1), lead=100)
 
     await bench.run(plan)
