@@ -19,6 +19,54 @@ def enabled(stages):
     return int(stages > INDEX)
 
 
+def held_settings(commits, cycles):
+    """Settings of the stage in each clock, as (enabled, threshold, win_half, pulse_bank, pulse_half)."""
+    settings = []
+    current = (0, 0, 0, 0, (127, 127))
+    for n in range(cycles):
+        if n in commits:
+            live = commits[n]
+            current = (enabled(live["stages"]), live["threshold"], live["win_half"], live["pulse_bank"],
+                       live["pulse_half"])
+        settings.append(current)
+    return settings
+
+
+def drive_cfg(dut, cfg):
+    dut.cfg_stages.value = cfg["stages"]
+    dut.cfg_threshold.value = cfg["threshold"]
+    dut.cfg_win_half.value = cfg["win_half"]
+    dut.cfg_pulse_bank.value = cfg["pulse_bank"]
+    dut.cfg_pulse_half0.value, dut.cfg_pulse_half1.value = cfg["pulse_half"]
+
+
+async def release_reset(dut):
+    cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+async def pulse_reset(dut):
+    """Reset of two clocks between segments."""
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.in_marker.value = 0
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+async def switch_to_bank1(dut):
+    """Commit pulse bank 1 and wait until the stage has left bank 0."""
+    await FallingEdge(dut.clk)
+    dut.in_marker.value = 1
+    dut.cfg_pulse_bank.value = 1
+    await FallingEdge(dut.clk)
+    dut.in_marker.value = 0
+    await ClockCycles(dut.clk, 40)
+
+
 def make_banks(rng):
     """Bank 0 is a smooth pulse with a full-scale centre, bank 1 full-range random taps."""
     t = np.arange(ref.TAPS) - ref.CENTRE
@@ -53,10 +101,7 @@ class Bench:
         dut.mem_wr_bank.value = 0
         dut.mem_wr_row.value = 0
         dut.mem_wr_data.value = 0
-        cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
-        await ClockCycles(dut.clk, 3)
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await release_reset(dut)
         await self.load(banks)
 
     async def write_rows(self, bank, rows, expect_refused=False):
@@ -78,12 +123,7 @@ class Bench:
         self.banks = banks
         await self.write_rows(0, [0], expect_refused=True)
         await self.write_rows(1, ref.bank_rows(*banks[1]))
-        await FallingEdge(dut.clk)
-        dut.in_marker.value = 1
-        dut.cfg_pulse_bank.value = 1
-        await FallingEdge(dut.clk)
-        dut.in_marker.value = 0
-        await ClockCycles(dut.clk, 40)
+        await switch_to_bank1(dut)
         assert int(dut.bank_busy.value) == 2, f"bank_busy {int(dut.bank_busy.value)} after the switch"
         await self.write_rows(0, ref.bank_rows(*banks[0]))
         await ClockCycles(dut.clk, DEPTH + 8)
@@ -99,12 +139,7 @@ class Bench:
         """
         imports = imports or {}
         dut = self.dut
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 0
-        dut.in_marker.value = 0
-        await ClockCycles(dut.clk, 2)
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await pulse_reset(dut)
 
         x_i = np.concatenate([np.asarray(x_i, dtype=np.int64), np.zeros(TAIL, dtype=np.int64)])
         x_q = np.concatenate([np.asarray(x_q, dtype=np.int64), np.zeros(TAIL, dtype=np.int64)])
@@ -112,14 +147,7 @@ class Bench:
         x_i = x_i[:cycles]
         x_q = x_q[:cycles]
 
-        settings = []
-        current = (0, 0, 0, 0, (127, 127))
-        for n in range(cycles):
-            if n in commits:
-                live = commits[n]
-                current = (enabled(live["stages"]), live["threshold"], live["win_half"], live["pulse_bank"],
-                           live["pulse_half"])
-            settings.append(current)
+        settings = held_settings(commits, cycles)
         banks = [list(self.banks)] * cycles
         writes = []
         for start, (bank, taps) in sorted(imports.items()):
@@ -146,11 +174,7 @@ class Bench:
             cfg = commits.get(n)
             dut.in_marker.value = int(cfg is not None)
             if cfg is not None:
-                dut.cfg_stages.value = cfg["stages"]
-                dut.cfg_threshold.value = cfg["threshold"]
-                dut.cfg_win_half.value = cfg["win_half"]
-                dut.cfg_pulse_bank.value = cfg["pulse_bank"]
-                dut.cfg_pulse_half0.value, dut.cfg_pulse_half1.value = cfg["pulse_half"]
+                drive_cfg(dut, cfg)
             dut.in_i.value = int(x_i[n]) & 0xFFFF
             dut.in_q.value = int(x_q[n]) & 0xFFFF
             write = writes[0][1] if writes and writes[0][0] <= n else None

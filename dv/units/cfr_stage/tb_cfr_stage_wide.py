@@ -3,14 +3,21 @@
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import ref_cfr_stage as ref
-from tb_cfr_stage import cfg, enabled, make_banks, noise
-
-DEPTH = 192
-TAIL = DEPTH + 16
+from tb_cfr_stage import (
+    DEPTH,
+    TAIL,
+    cfg,
+    drive_cfg,
+    held_settings,
+    make_banks,
+    noise,
+    pulse_reset,
+    release_reset,
+    switch_to_bank1,
+)
 
 
 class PairBench:
@@ -29,19 +36,11 @@ class PairBench:
             getattr(dut, name).value = 0
         dut.cfg_pulse_half0.value = 127
         dut.cfg_pulse_half1.value = 127
-        cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
-        await ClockCycles(dut.clk, 3)
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await release_reset(dut)
         self.banks = banks
         for half in (0, 1):
             await self.write_rows(half, 1, ref.bank_rows(*banks[half][1]))
-        await FallingEdge(dut.clk)
-        dut.in_marker.value = 1
-        dut.cfg_pulse_bank.value = 1
-        await FallingEdge(dut.clk)
-        dut.in_marker.value = 0
-        await ClockCycles(dut.clk, 40)
+        await switch_to_bank1(dut)
         for half in (0, 1):
             await self.write_rows(half, 0, ref.bank_rows(*banks[half][0]))
         await ClockCycles(dut.clk, DEPTH + 8)
@@ -66,26 +65,14 @@ class PairBench:
         with the normal-mode reference of its own lane.
         """
         dut = self.dut
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 0
-        dut.in_marker.value = 0
-        await ClockCycles(dut.clk, 2)
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await pulse_reset(dut)
 
         pad = np.zeros(TAIL, dtype=np.int64)
         x_i = [np.concatenate([np.asarray(v, dtype=np.int64), pad]) for v in lanes_i]
         x_q = [np.concatenate([np.asarray(v, dtype=np.int64), pad]) for v in lanes_q]
         cycles = len(x_i[0])
 
-        settings = []
-        current = (0, 0, 0, 0, (127, 127))
-        for m in range(cycles):
-            if m in commits:
-                live = commits[m]
-                current = (enabled(live["stages"]), live["threshold"], live["win_half"], live["pulse_bank"],
-                           live["pulse_half"])
-            settings.append(current)
+        settings = held_settings(commits, cycles)
         if wide:
             banks = [self.banks] * cycles
             y_i, y_q, result = ref.wide_stage(x_i, x_q, settings, banks)
@@ -115,11 +102,7 @@ class PairBench:
             dut.in_marker.value = int(live is not None)
             if live is not None:
                 dut.cfg_wide.value = wide
-                dut.cfg_stages.value = live["stages"]
-                dut.cfg_threshold.value = live["threshold"]
-                dut.cfg_win_half.value = live["win_half"]
-                dut.cfg_pulse_bank.value = live["pulse_bank"]
-                dut.cfg_pulse_half0.value, dut.cfg_pulse_half1.value = live["pulse_half"]
+                drive_cfg(dut, live)
             dut.in0_i.value = int(x_i[0][m]) & 0xFFFF
             dut.in0_q.value = int(x_q[0][m]) & 0xFFFF
             dut.in1_i.value = int(x_i[1][m]) & 0xFFFF
