@@ -81,6 +81,23 @@ def pair_word(rails):
     return pack_rails([int(v) for v in rails])
 
 
+def pin_levels(changes):
+    """Pin level at the rising edge inside each cycle."""
+    levels = []
+    level = 0
+    pending = None
+    for change in changes:
+        if pending is not None:
+            level, pending = pending, None
+        if change is not None:
+            if change[1] < HALF_PS:
+                level = change[0]
+            else:
+                pending = change[0]
+        levels.append(level)
+    return levels
+
+
 class Stimulus:
     """Per-cycle inputs. Pin changes are (level, offset in ps after the falling edge) per cycle."""
 
@@ -103,21 +120,7 @@ class Stimulus:
         return cycle if self.pin_changes[cycle][1] < HALF_PS else cycle + 1
 
     def pin_at_edge(self):
-        """Pin level at the rising edge inside each cycle."""
-        levels = []
-        level = 0
-        pending = None
-        for c in range(len(self.rails)):
-            if pending is not None:
-                level, pending = pending, None
-            change = self.pin_changes[c]
-            if change is not None:
-                if change[1] < HALF_PS:
-                    level = change[0]
-                else:
-                    pending = change[0]
-            levels.append(level)
-        return levels
+        return pin_levels(self.pin_changes)
 
     def expected(self):
         return reference(self.rails, self.markers, self.cfgs, self.rst, self.pin_at_edge(), self.clear)
@@ -193,6 +196,57 @@ def marker_times(rng, cycles, first, gap_lo, gap_hi):
     return times
 
 
+def held_cfgs(cycles, plan):
+    """Configuration of each cycle, held from one planned marker to the next."""
+    cfgs = []
+    current = quiet_cfg()
+    for c in range(cycles):
+        if c in plan:
+            current = plan[c]
+        cfgs.append(current)
+    return cfgs
+
+
+def reset_pulses(cycles, starts, length):
+    """Reset over the first four cycles and for length cycles from each start."""
+    rst = [1] * cycles
+    rst[0:4] = [0] * 4
+    for start in starts:
+        rst[start : start + length] = [0] * length
+    return rst
+
+
+def pin_phase(rng):
+    """Offset of a pin change, kept clear of the rising edge."""
+    return rng.choice([rng.randrange(1, HALF_PS - 3), rng.randrange(HALF_PS + 3, CLOCK_PS)])
+
+
+def toggle_pin(rng, set_pin, first, cycles):
+    """Pin pulses of random length and spacing up to 40 cycles before the end."""
+    c = first
+    level = 0
+    while c < cycles - 40:
+        level ^= 1
+        set_pin(c, level, pin_phase(rng))
+        c += rng.randrange(20, 400) if level else rng.randrange(100, 800)
+
+
+def random_clears(rng, clear):
+    for c in range(len(clear)):
+        if rng.random() < 0.01:
+            clear[c] = 1
+
+
+def latch_causes(statuses):
+    """Latches by pin, peak and average detector in a run of pa_status values."""
+    causes = [0, 0, 0]
+    for m in range(1, len(statuses)):
+        for index, bit in enumerate((STATUS_PIN, STATUS_PEAK, STATUS_AVG)):
+            if statuses[m] & bit and not statuses[m - 1] & bit:
+                causes[index] += 1
+    return causes
+
+
 def stream(rng, cycles, marker_at, cfg_at_marker, rst=None):
     """The configuration changes in every cycle, and only the marker cycle counts."""
     rails = random_rails(rng, cycles)
@@ -203,14 +257,8 @@ def stream(rng, cycles, marker_at, cfg_at_marker, rst=None):
 
 def constant_stream(cycles, rails, plan, rst_cycles=3):
     """Constant rails and markers with fixed configurations at the given cycles."""
-    marker_at = set(plan)
-    cfgs = []
-    current = quiet_cfg()
-    for c in range(cycles):
-        if c in marker_at:
-            current = plan[c]
-        cfgs.append(current)
-    markers = [int(c in marker_at) for c in range(cycles)]
+    cfgs = held_cfgs(cycles, plan)
+    markers = [int(c in plan) for c in range(cycles)]
     rails = np.array([rails] * cycles, dtype=np.int64)
     return Stimulus(rails, markers, cfgs, [0] * rst_cycles + [1] * (cycles - rst_cycles))
 
@@ -525,7 +573,7 @@ async def pin_fault_random_phase(dut):
     for k in range(trials):
         base = 60 + k * span
         rise = base + rng.randrange(0, 10)
-        stim.set_pin(rise, 1, rng.choice([rng.randrange(1, HALF_PS - 3), rng.randrange(HALF_PS + 3, CLOCK_PS)]))
+        stim.set_pin(rise, 1, pin_phase(rng))
         # Clear while the pin is high, then release the pin and clear again
         stim.clear[rise + 40] = 1
         fall = rise + 60
@@ -552,10 +600,7 @@ async def random_protection(dut):
     rng = random.Random(53)
     await start(dut)
     cycles = 8000
-    rst = [1] * cycles
-    rst[0:4] = [0] * 4
-    for start_cycle in (2500, 6100):
-        rst[start_cycle : start_cycle + 3] = [0] * 3
+    rst = reset_pulses(cycles, (2500, 6100), 3)
     marker_at = [c for c in marker_times(rng, cycles, 15, LAT_OUT, 300) if rst[c]]
 
     def at_marker(c):
@@ -576,23 +621,12 @@ async def random_protection(dut):
     for c in range(cycles):
         scale = rng.choice([1, 2, 4, 8])
         stim.rails[c] = stim.rails[c] // scale
-    c = 100
-    level = 0
-    while c < cycles - 40:
-        level ^= 1
-        stim.set_pin(c, level, rng.choice([rng.randrange(1, HALF_PS - 3), rng.randrange(HALF_PS + 3, CLOCK_PS)]))
-        c += rng.randrange(20, 400) if level else rng.randrange(100, 800)
-    for c in range(cycles):
-        if rng.random() < 0.01:
-            stim.clear[c] = 1
+    toggle_pin(rng, stim.set_pin, 100, cycles)
+    random_clears(rng, stim.clear)
     observed = await run(dut, stim)
     expected = compare(dut, stim, observed)
 
-    causes = [0, 0, 0]
-    for m in range(1, cycles):
-        for index, bit in enumerate((STATUS_PIN, STATUS_PEAK, STATUS_AVG)):
-            if expected[m][5] & bit and not expected[m - 1][5] & bit:
-                causes[index] += 1
+    causes = latch_causes([e[5] for e in expected])
     dut._log.info("latches by pin, peak, average: %s", causes)
     assert all(causes), f"stimulus did not latch by every cause: {causes}"
     assert sum(1 for e in expected if e[1] and 0 < e[4] < UNITY) > 0, "stimulus did not ramp"

@@ -20,13 +20,20 @@ from tb_out import (  # noqa: E402
     STATUS_AVG,
     STATUS_PEAK,
     STATUS_PIN,
+    held_cfgs,
+    latch_causes,
     marker_times,
     pack_chain_cfg,
     pair_word,
+    pin_levels,
+    pin_phase,
     quiet_cfg,
     random_chain_cfg,
+    random_clears,
     random_gain,
     random_rails,
+    reset_pulses,
+    toggle_pin,
 )
 
 HALVES = ("lead", "partner")
@@ -58,19 +65,7 @@ class PairStimulus:
         return cycle if self.pin_changes[half][cycle][1] < HALF_PS else cycle + 1
 
     def pin_at_edge(self, half):
-        levels = []
-        level = 0
-        pending = None
-        for change in self.pin_changes[half]:
-            if pending is not None:
-                level, pending = pending, None
-            if change is not None:
-                if change[1] < HALF_PS:
-                    level = change[0]
-                else:
-                    pending = change[0]
-            levels.append(level)
-        return levels
+        return pin_levels(self.pin_changes[half])
 
     def expected(self):
         inputs = [
@@ -84,12 +79,7 @@ class PairStimulus:
 
 def wide_cfgs(cycles, plan):
     """Both halves get the same configuration, as the configuration unit gives them in wide mode."""
-    cfgs = []
-    current = quiet_cfg()
-    for c in range(cycles):
-        if c in plan:
-            current = plan[c]
-        cfgs.append(current)
+    cfgs = held_cfgs(cycles, plan)
     return {"lead": cfgs, "partner": list(cfgs)}
 
 
@@ -195,22 +185,19 @@ async def wide_pin_fault(dut):
     stim = constant_pair(cycles, {half: [0, 0, 0, 0] for half in HALVES}, plan)
     stim.rails = {half: random_rails(rng, cycles) for half in HALVES}
 
-    def phase():
-        return rng.choice([rng.randrange(1, HALF_PS - 3), rng.randrange(HALF_PS + 3, CLOCK_PS)])
-
     rises = []
     for k in range(trials):
         base = 60 + k * span
         rise = base + rng.randrange(0, 10)
-        stim.set_pin("lead", rise, 1, phase())
+        stim.set_pin("lead", rise, 1, pin_phase(rng))
         stim.clear["lead"][rise + 40] = 1
         fall = rise + 60
-        stim.set_pin("lead", fall, 0, phase())
+        stim.set_pin("lead", fall, 0, pin_phase(rng))
         stim.clear["lead"][fall + 5] = 1
         rises.append((rise, fall))
         # The partner's pin toggles on its own, in and out of the lead's fault
         for toggle in range(base + 20, base + span - 10, rng.randrange(15, 40)):
-            stim.set_pin("partner", toggle, 1 - (toggle // 7) % 2, phase())
+            stim.set_pin("partner", toggle, 1 - (toggle // 7) % 2, pin_phase(rng))
         stim.clear["partner"][base + 90] = 1
 
     observed = await run(dut, stim)
@@ -378,22 +365,19 @@ async def mode_change(dut):
     stim = PairStimulus({half: np.array([rails[half]] * cycles, dtype=np.int64) for half in HALVES}, markers, cfgs,
                         [0] * 3 + [1] * (cycles - 3))
 
-    def phase():
-        return rng.choice([rng.randrange(1, HALF_PS - 3), rng.randrange(HALF_PS + 3, CLOCK_PS)])
-
     # Normal mode: the partner's pin trips only the partner
-    stim.set_pin("partner", 200, 1, phase())
-    stim.set_pin("partner", 260, 0, phase())
+    stim.set_pin("partner", 200, 1, pin_phase(rng))
+    stim.set_pin("partner", 260, 0, pin_phase(rng))
     # Wide mode: the partner's pin is ignored and its latch is kept, then cleared
-    stim.set_pin("partner", 600, 1, phase())
-    stim.set_pin("partner", 650, 0, phase())
+    stim.set_pin("partner", 600, 1, pin_phase(rng))
+    stim.set_pin("partner", 650, 0, pin_phase(rng))
     stim.clear["partner"][700] = 1
     # Wide mode: the lead's pin trips both halves
-    stim.set_pin("lead", 750, 1, phase())
-    stim.set_pin("lead", 780, 0, phase())
+    stim.set_pin("lead", 750, 1, pin_phase(rng))
+    stim.set_pin("lead", 780, 0, pin_phase(rng))
     stim.clear["lead"][820] = 1
     # Normal mode again: the lead's pin trips only the lead
-    stim.set_pin("lead", 1200, 1, phase())
+    stim.set_pin("lead", 1200, 1, pin_phase(rng))
     observed = await run(dut, stim)
     compare(dut, stim, observed)
 
@@ -421,10 +405,7 @@ async def random_pair(dut):
     rng = random.Random(71)
     await start(dut)
     cycles = 8000
-    rst = [1] * cycles
-    rst[0:4] = [0] * 4
-    for start_cycle in (3000, 6500):
-        rst[start_cycle : start_cycle + 2] = [0] * 2
+    rst = reset_pulses(cycles, (3000, 6500), 2)
     marker_at = {c for c in marker_times(rng, cycles, 15, LAT_OUT, 300) if rst[c]}
 
     def protect_cfg(wide):
@@ -461,15 +442,8 @@ async def random_pair(dut):
             rails[half][c] = rails[half][c] // rng.choice([1, 2, 4, 8])
     stim = PairStimulus(rails, [int(c in marker_at) for c in range(cycles)], cfgs, rst)
     for half in HALVES:
-        c = 100 + rng.randrange(200)
-        level = 0
-        while c < cycles - 40:
-            level ^= 1
-            stim.set_pin(half, c, level, rng.choice([rng.randrange(1, HALF_PS - 3), rng.randrange(HALF_PS + 3, CLOCK_PS)]))
-            c += rng.randrange(20, 400) if level else rng.randrange(100, 800)
-        for c in range(cycles):
-            if rng.random() < 0.01:
-                stim.clear[half][c] = 1
+        toggle_pin(rng, lambda *change: stim.set_pin(half, *change), 100 + rng.randrange(200), cycles)
+        random_clears(rng, stim.clear[half])
     observed = await run(dut, stim)
     expected = compare(dut, stim, observed)
 
@@ -482,12 +456,7 @@ async def random_pair(dut):
             wide = cfgs["lead"][c]["wide"]
         held.append(wide)
     wide_cycles = sum(1 for m in range(LAT_OUT, cycles) if expected["lead"][m][VALID] and held[m - LAT_OUT])
-    causes = {half: [0, 0, 0] for half in HALVES}
-    for half in HALVES:
-        for m in range(1, cycles):
-            for index, bit in enumerate((STATUS_PIN, STATUS_PEAK, STATUS_AVG)):
-                if expected[half][m][STATUS] & bit and not expected[half][m - 1][STATUS] & bit:
-                    causes[half][index] += 1
+    causes = {half: latch_causes([e[STATUS] for e in expected[half]]) for half in HALVES}
     dut._log.info("%d valid wide cycles; latches by pin, peak, average: %s", wide_cycles, causes)
     assert all(causes["lead"]) and all(causes["partner"]), f"stimulus did not latch by every cause: {causes}"
     assert wide_cycles > 1000, "stimulus spent too little time in wide mode"
