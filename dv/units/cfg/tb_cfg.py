@@ -76,6 +76,21 @@ def no_events():
     }
 
 
+async def counter_traffic(bench, rng, rate, names, reads, gap, accesses):
+    """Random counter reads and clears while events arrive at rate, then no more events."""
+    bench.event_source = lambda: random_events(rng, rate)
+    for _ in range(accesses):
+        chain = rng.randrange(bench.num_chains)
+        name = rng.choice(names)
+        if rng.random() < reads:
+            await bench.read(name, chain)
+        else:
+            assert await bench.write(name, 0, chain) == 0
+        await bench.cycles(rng.randrange(gap))
+    bench.event_source = None
+    bench.events = random_events(rng, 0.0)
+
+
 def random_events(rng, rate):
     ev = no_events()
     for ch in range(MAX_CHAINS):
@@ -729,17 +744,8 @@ async def counters_and_interrupts(dut):
     bench = Bench(dut)
     rng = random.Random(5)
     await bench.start()
-    bench.event_source = lambda: random_events(rng, 0.3)
-    for _ in range(40):
-        chain = rng.randrange(bench.num_chains)
-        name = rng.choice(["EVT_UNDERFLOW0", "EVT_CFR_MISS2", "EVT_DPD_SAT", "EVT_OUT_SAT"])
-        if rng.random() < 0.5:
-            await bench.read(name, chain)
-        else:
-            assert await bench.write(name, 0, chain) == 0
-        await bench.cycles(rng.randrange(5))
-    bench.event_source = None
-    bench.events = random_events(rng, 0.0)
+    names = ["EVT_UNDERFLOW0", "EVT_CFR_MISS2", "EVT_DPD_SAT", "EVT_OUT_SAT"]
+    await counter_traffic(bench, rng, 0.3, names, reads=0.5, gap=5, accesses=40)
     await bench.write("IRQ_STATUS", 0xFFFFFFFF)
 
     # Interrupts: enable capture done only, and a clear meeting a new event

@@ -21,7 +21,7 @@ from cfg_model import (
     TARGET_LUT,
     TARGET_PULSE,
 )
-from tb_cfg import Bench, chain_setup, finish_import, import_start, random_events
+from tb_cfg import Bench, chain_setup, counter_traffic, finish_import, import_start, random_events
 from tb_cfg_sched import Env
 
 
@@ -345,17 +345,8 @@ async def wide_jobs_and_events(dut):
     assert await bench.write("ADAPT_JOB", 0) == 0
     assert await bench.write("ADAPT_JOB", 1, strb=0x2) == 0
 
-    bench.event_source = lambda: random_events(rng, 0.4)
-    for _ in range(30):
-        chain = rng.randrange(bench.num_chains)
-        name = rng.choice(["EVT_UNDERFLOW1", "EVT_CLIP", "EVT_DPD_SAT", "EVT_OUT_SAT"])
-        if rng.random() < 0.6:
-            await bench.read(name, chain)
-        else:
-            assert await bench.write(name, 0, chain) == 0
-        await bench.cycles(rng.randrange(4))
-    bench.event_source = None
-    bench.events = random_events(rng, 0.0)
+    names = ["EVT_UNDERFLOW1", "EVT_CLIP", "EVT_DPD_SAT", "EVT_OUT_SAT"]
+    await counter_traffic(bench, rng, 0.4, names, reads=0.6, gap=4, accesses=30)
     for name in ("EVT_CLIP", "EVT_DPD_SAT", "EVT_UNDERFLOW0", "EVT_SUM_SAT"):
         assert await bench.read(name, 1) == (0, 0), f"partner {name} counted in wide mode"
     raw = await bench.field("IRQ_RAW", "UNDERFLOW")
