@@ -61,6 +61,11 @@ def pulse_bands(layout):
     return bands
 
 
+def bank_one(pulse):
+    """Pulse banks of a wide chain with the pulse in bank 1 and bank 0 empty."""
+    return np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse])
+
+
 def wide_streams(lead, layout, seed, symbols):
     carriers = [nr_case.nr_carrier(seed + index, c.bw_class, c.modulation, symbols, BACKOFF_DB)
                 for index, c in enumerate(layout)]
@@ -212,12 +217,16 @@ async def check_counters(dfe, lead, events, label):
     return seen
 
 
+def pair_bits(lead):
+    return 0xF << (2 * lead)
+
+
 async def enter_wide_with_tables(bench, lead, pulses, lut=None, pulse_bank=1, lut_bank=1):
     """Make the pair wide, then import a wide pulse into both halves and a LUT bank into the lead."""
     await bench.enter_mode(1 << (lead // 2))
     pulse_valid, lut_valid = await bench.bank_valid()
-    pair_bits = 0xF << (2 * lead)
-    expect(not pulse_valid & pair_bits and not lut_valid & pair_bits,
+    bits = pair_bits(lead)
+    expect(not pulse_valid & bits and not lut_valid & bits,
            f"banks of the new wide pair valid after the mode change: pulse {pulse_valid:#x}, LUT {lut_valid:#x}")
     if pulses is not None:
         await wide.import_wide_pulse(bench.dfe, lead, pulse_bank, pulses[pulse_bank])
@@ -279,7 +288,7 @@ async def wide_cfr_random_lut_bit_exact(dut):
     await bench.start()
     lead = 0
     pulse = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE))
-    pulses = np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse])
+    pulses = bank_one(pulse)
     lut = random_lut(bench.rng, spread=1500)
     await enter_wide_with_tables(bench, lead, pulses, lut)
     dpd = DpdConfig(bypass=False, lut_bank=1, branch_en=0xFF, cross_d=(1, 3, 0, 2), cross_e=(2, 0, 3, 1))
@@ -333,7 +342,7 @@ async def wide_par_and_evm_targets(dut):
     await bench.start()
     lead = 0
     pulse = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE))
-    pulses = np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse])
+    pulses = bank_one(pulse)
     await enter_wide_with_tables(bench, lead, pulses)
     config = wide_config(LAYOUT_WIDE, TARGET_CFR)
     streams, carriers = wide_streams(lead, LAYOUT_WIDE, 1200, symbols=6)
@@ -609,12 +618,20 @@ async def wide_layout_change(dut):
 
 # Mode changes
 
-def pair_bits(lead):
-    return 0xF << (2 * lead)
-
-
 def normal_pulse():
     return nr_case.pulse_for(nr_case.LAYOUT_A)
+
+
+def normal_banks():
+    """Normal-mode pulse banks with the pulse in bank 1 and bank 0 empty."""
+    return np.stack([np.zeros(255), normal_pulse()])
+
+
+async def import_normal_banks(bench, chains, lut):
+    """Normal-mode pulse and LUT bank 1 on each chain, from its own host buffer."""
+    for chain in chains:
+        await wide.import_pulse_bank(bench.dfe, chain, 1, normal_pulse(), wide.PULSE_HOST_BASE + 0x1000 * chain)
+        await bench.import_lut(chain, 1, lut[1], address=LUT_HOST_BASE + 0x1000 * chain)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -627,9 +644,7 @@ async def mode_change_rules(dut):
     lut = random_lut(bench.rng, spread=1000)
 
     # Old-mode banks on both chains
-    for chain in (lead, partner):
-        await wide.import_pulse_bank(dfe, chain, 1, normal_pulse(), wide.PULSE_HOST_BASE + 0x1000 * chain)
-        await bench.import_lut(chain, 1, lut[1], address=LUT_HOST_BASE + 0x1000 * chain)
+    await import_normal_banks(bench, (lead, partner), lut)
     pulse_valid, lut_valid = await bench.bank_valid()
     expect(pulse_valid & 0xF == 0b1010 and lut_valid & 0xF == 0b1010,
            f"after the normal-mode imports BANK_VALID pulse {pulse_valid:#x} LUT {lut_valid:#x}")
@@ -657,7 +672,7 @@ async def mode_change_rules(dut):
     k1 = await dfe.commit()
     recording = (await dfe.collect([lead]))[lead]
     model = wide.model_normal_cfr(streams, schedule_from([(k0, config), (k1, disabled(config))]), k1 + 300,
-                                  np.stack([np.zeros(255), normal_pulse()]), lut)
+                                  normal_banks(), lut)
     compared = compare_dac(window(recording, strobe0, 0, 3 * k1 + 240), model, strobe0, label="normal under refusals")
 
     await bench.write_pairs(1)
@@ -714,9 +729,7 @@ async def mode_change_starts_clean(dut):
     dfe = bench.dfe
     lead, partner = 0, 1
     lut = random_lut(bench.rng, spread=3000)
-    for chain in (lead, partner):
-        await wide.import_pulse_bank(dfe, chain, 1, normal_pulse(), wide.PULSE_HOST_BASE + 0x1000 * chain)
-        await bench.import_lut(chain, 1, lut[1], address=LUT_HOST_BASE + 0x1000 * chain)
+    await import_normal_banks(bench, (lead, partner), lut)
 
     # Normal mode with peaks in every stage and all eight branches
     length = 8000
@@ -744,7 +757,7 @@ async def mode_change_starts_clean(dut):
     recordings = await dfe.collect([lead, partner])
 
     # The old mode up to its last sample, and the wide chain from a clean start
-    pulses_normal = np.stack([np.zeros(255), normal_pulse()])
+    pulses_normal = normal_banks()
     for chain in (lead, partner):
         model = wide.model_normal_cfr(streams[chain], schedule_from(entries[chain][:2]), k_off + 300, pulses_normal, lut)
         compare_dac(window(recordings[chain], strobe0, 0, 3 * k_off + 240), model, strobe0, label=f"normal chain {chain}")
@@ -1075,7 +1088,7 @@ async def reset_in_wide_traffic(dut):
     dfe = bench.dfe
     lead = 0
     pulse = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE))
-    await enter_wide_with_tables(bench, lead, np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse]))
+    await enter_wide_with_tables(bench, lead, bank_one(pulse))
     config = wide_config(LAYOUT_WIDE, replace(LAYOUT_CFR, pulse_bank=1))
     streams, _ = wide_streams(lead, LAYOUT_WIDE, 1800, symbols=1)
     await bench.play([lead, lead + 1], {lead: config}, {lead: streams}, 500)
@@ -1116,7 +1129,7 @@ async def reset_in_wide_traffic(dut):
     expect(strobe0 == CYCLE0, f"strobe 0 at tb_cycle {strobe0}, expected the first clock out of reset ({CYCLE0})")
     recording = await wide.collect_wide(dfe, lead)
     model = wide.model_wide(streams, schedule_from([(k0, config)]), k0 + len(streams[0].samples) + 300,
-                            np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse]))
+                            bank_one(pulse))
     compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="after reset")
     bench.log(f"after reset: {compared} clocks bit-exact from strobe {k0}")
 
@@ -1330,7 +1343,7 @@ async def queue_full_miss_w2(dut):
     await bench.start()
     lead = 0
     pulse = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE), taps=4 * SHORT_HALF + 1)
-    pulses = np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse])
+    pulses = bank_one(pulse)
     await enter_wide_with_tables(bench, lead, pulses)
     config = wide_config(LAYOUT_WIDE, QUEUE_CFR)
     streams, _ = wide_streams(lead, LAYOUT_WIDE, 2000, symbols=1)
@@ -1420,7 +1433,7 @@ async def window_zero_w8(dut):
     await bench.start()
     lead = 0
     pulse = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE))
-    pulses = np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse])
+    pulses = bank_one(pulse)
     await enter_wide_with_tables(bench, lead, pulses)
     config = wide_config(LAYOUT_WIDE, WINDOW_ZERO_CFR)
     streams, _ = wide_streams(lead, LAYOUT_WIDE, 2100, symbols=1)
@@ -1454,7 +1467,7 @@ async def wide_pulse_halves_w10(dut):
     old = wide.design_wide_pulse(pulse_bands(LAYOUT_OTHER))
     new = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE))
     on_air = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE), taps=401)
-    await enter_wide_with_tables(bench, lead, np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), on_air]))
+    await enter_wide_with_tables(bench, lead, bank_one(on_air))
     first = wide_config(LAYOUT_WIDE, replace(LAYOUT_CFR, pulse_bank=1))
     streams, _ = wide_streams(lead, LAYOUT_WIDE, 2200, symbols=2)
     length = len(streams[0].samples)
