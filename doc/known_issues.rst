@@ -109,10 +109,18 @@ builds. These parts of the mode are not built or not shown yet.
        capture slot as a cause is not tested. The deliberate test bugs of the top-level wide
        cases were faults at the ports, and ``mixed_pairs_latency`` was not run against one.
    * - repeated testbench code
-     - The pair testbenches of the DUC, predistorter, CFR stage and output stage and the pair
-       proofs repeat parts of their single-chain counterparts (the duplicates report pairs
-       ``tb_duc_pair.py`` with ``tb_duc.py`` over 36 lines, and the pair proof harnesses with
-       ``mtp_fv_pulse_banks.sv``), which were not folded into shared code.
+     - The Python pair testbenches of the DUC, predistorter, CFR stage and output stage take
+       their common steps from the single-chain testbenches. The pair proofs still repeat
+       parts of their single-chain counterparts (the duplicates report pairs
+       ``mtp_fv_pulse_pair_banks.sv`` with ``mtp_fv_pulse_banks.sv`` over 39 lines). The
+       SystemVerilog wrappers of the pair testbenches repeat the port lists and the
+       configuration slice of the single-chain wrappers, as well as the CFR stage's behavioural
+       pulse memory and the predistorter's LUT write packing (``tb_cfr_stage_pair_top.sv`` with
+       ``tb_cfr_stage_top.sv`` over 23 lines, ``tb_dpd_pair_top.sv`` with ``tb_dpd_top.sv`` over
+       20 lines), which were not folded. The top-level wide cases in ``tb_top_wide.py``
+       repeat the shape of their play, collect and compare steps (12 lines) with settings of
+       their own, and ``tb_duc_pair.py`` shares 13 lines of bench start-up with ``tb_duc.py``
+       on other ports.
    * - half-band saturation after reset
      - The half-band filter's saturation event stays off for about the first ten samples
        after reset, which the transmit specification does not state. This was already so
