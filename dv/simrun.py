@@ -81,6 +81,7 @@ def run(
     defines=None,
 ):
     """Compile with assertions on and random initial state, run, fail on any failed test."""
+    testcase = narrowed(test_module, testcase)
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     if COVERAGE:
         COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
@@ -105,7 +106,7 @@ def run(
         print("MTP_BUILD_" + "FAILED")
         raise
     built = time.monotonic()
-    results = build_dir / f"results_{test_module}_{os.getpid()}.xml"
+    results = build_dir / f"results_{test_module}_{os.getpid()}_{next(_run_number)}.xml"
     try:
         runner.test(
             test_module=test_module,
@@ -132,6 +133,24 @@ def run(
         missing = sorted(set(names) - set(ran))
         assert not missing, f"requested cocotb tests did not run: {', '.join(missing)}"
         assert total == len(names), f"{total} cocotb tests ran for {len(names)} requested: {', '.join(ran)}"
+
+
+def narrowed(test_module, testcase):
+    """The cases of MTP_CASES (module.case, comma separated) that this run would have run.
+
+    The mutant runner sets it to the cases that caught a mutant. A run that holds none of
+    them runs as it stands, so a narrowed selection never turns into an empty one.
+    """
+    wanted = [entry.strip() for entry in os.environ.get("MTP_CASES", "").split(",") if entry.strip()]
+    names = [name.split(".", 1)[1] for name in wanted if name.startswith(test_module + ".")]
+    if not names:
+        return testcase
+    if testcase is None:
+        return names
+    requested = [testcase] if isinstance(testcase, str) else list(testcase)
+    requested = [name.strip() for entry in requested for name in entry.split(",") if name.strip()]
+    kept = [name for name in requested if name in names]
+    return kept or testcase
 
 
 def shared_build_dir(build_name, toplevel, sources, parameters, defines):
@@ -172,7 +191,8 @@ def visible_config(build_dir, toplevel):
 
 
 def log_times(build_dir, test_module, testcase, wait, build_seconds, run_seconds, results):
-    """One line per run in BUILD/times.tsv: lock wait, build and run seconds, simulated microseconds."""
+    """One line per run in BUILD/times.tsv: lock wait, build and run seconds, simulated
+    microseconds and the cocotb results file."""
     simulated = 0.0
     try:
         for case in ElementTree.parse(results).getroot().iter("testcase"):
@@ -184,7 +204,7 @@ def log_times(build_dir, test_module, testcase, wait, build_seconds, run_seconds
     node = os.environ.get("PYTEST_CURRENT_TEST", "-").rsplit(" (", 1)[0]
     case = testcase if isinstance(testcase, str) or testcase is None else ",".join(testcase)
     line = (f"{node}\t{build_dir.name}\t{test_module}\t{case or 'all'}\t{wait:.1f}"
-            f"\t{build_seconds:.1f}\t{run_seconds:.1f}\t{simulated / 1e3:.1f}\n")
+            f"\t{build_seconds:.1f}\t{run_seconds:.1f}\t{simulated / 1e3:.1f}\t{results.name}\n")
     with open(BUILD / "times.tsv", "a") as handle:
         handle.write(line)
 

@@ -174,16 +174,16 @@ def locate(lines, index, old, reach=200):
 
 
 def read_nodes():
-    """Test case that catches each mutant and its seconds on the unmutated design."""
+    """Test case that catches each mutant, its seconds and the cocotb cases that caught it."""
     if not NODES.exists():
         return {}
     nodes = {}
     for line in NODES.read_text().splitlines():
         if line.startswith("#") or not line.strip():
             continue
-        identifier, node, seconds = line.split("\t")
+        identifier, node, seconds, cases = (line.split("\t") + [""])[:4]
         if identifier != "id":
-            nodes[identifier] = (node, float(seconds))
+            nodes[identifier] = (node, float(seconds), "" if cases == "-" else cases)
     return nodes
 
 
@@ -203,9 +203,12 @@ def prepare(row):
     return work
 
 
-def pytest(work, python, targets, options, timeout=1200):
+def pytest(work, python, targets, options, timeout=1200, cases=""):
     env = dict(os.environ, MTP_RTL=str(work / "rtl"), MTP_BUILD=str(work / "build"))
     env.pop("MTP_COVERAGE", None)
+    env.pop("MTP_CASES", None)
+    if cases:
+        env["MTP_CASES"] = cases
     # Its own process group, so that a time-out also ends the simulator
     process = subprocess.Popen(
         [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", *options, *targets],
@@ -236,27 +239,28 @@ def outcome_of(returncode, log):
     return f"error {returncode}"
 
 
-def run_one(row, python, node=None):
+def run_one(row, python, node=None, cases=""):
     try:
-        return try_one(row, python, node)
+        return try_one(row, python, node, cases)
     except Exception as error:  # a mutant that cannot run fails
         return row["id"], f"error: {error}"
 
 
-def try_one(row, python, node=None):
+def try_one(row, python, node=None, cases=""):
     work = prepare(row)
     if work is None:
         return row["id"], "gone"
-    # The case that caught the mutant when the node table was made runs first. Where it no
-    # longer fails, or has left the row's test file, the whole file runs as the row says.
-    targets = [row["test"]]
+    # The case that caught the mutant when the node table was made runs first, narrowed to the
+    # cocotb cases that failed then. Where it no longer fails, or has left the row's test
+    # file, the whole file runs as the row says.
+    targets = [(row["test"], "")]
     if node and node.startswith(row["test"] + "::"):
-        targets.insert(0, node)
+        targets.insert(0, (node, cases))
     logs = []
     try:
-        for target in targets:
-            returncode, log = pytest(work, python, [target], ["-x"])
-            logs.append(f"target {target}\n{log}")
+        for target, selection in targets:
+            returncode, log = pytest(work, python, [target], ["-x"], cases=selection)
+            logs.append(f"target {target}" + (f" cases {selection}" if selection else "") + f"\n{log}")
             outcome = outcome_of(returncode, log)
             if outcome in ("killed", "build error"):
                 break
@@ -287,7 +291,8 @@ def run(jobs, only=None, jobs_file=None):
         while pending or running:
             while pending and len(running) < job_limit(jobs, jobs_file):
                 row = pending.pop(0)
-                running.add(pool.submit(run_one, row, sys.executable, nodes.get(row["id"], ("", 0))[0]))
+                node, _, cases = nodes.get(row["id"], ("", 0.0, ""))
+                running.add(pool.submit(run_one, row, sys.executable, node, cases))
             done, running = wait(running, timeout=10, return_when=FIRST_COMPLETED)
             for future in done:
                 identifier, outcome = future.result()
@@ -299,14 +304,18 @@ def run(jobs, only=None, jobs_file=None):
 
 
 def failing_cases(junit, times):
-    """Failed test cases of a JUnit file, each with the seconds of its build and its runs."""
-    builds, runs, folders = {}, {}, {}
+    """Failed test cases of a JUnit file, each with the seconds of its build and its runs, and
+    the files of their cocotb results."""
+    builds, runs, folders, results = {}, {}, {}, {}
     if times.exists():
         for line in times.read_text().splitlines():
-            node, folder, _, _, _, build, run = line.split("\t")[:7]
+            fields = line.split("\t")
+            node, folder, _, _, _, build, run = fields[:7]
             builds[folder] = max(builds.get(folder, 0.0), float(build))
             runs[node] = runs.get(node, 0.0) + float(run)
             folders.setdefault(node, set()).add(folder)
+            if len(fields) > 8:
+                results.setdefault(node, []).append(times.parent / folder / fields[8])
     failed = {}
     for case in ElementTree.parse(junit).getroot().iter("testcase"):
         if any(child.tag in ("failure", "error") for child in case):
@@ -315,7 +324,21 @@ def failing_cases(junit, times):
                 failed[node] = runs[node] + sum(builds[folder] for folder in folders[node])
             else:
                 failed[node] = float(case.get("time", 0))
-    return failed
+    return failed, results
+
+
+def failed_cocotb_cases(paths):
+    """The quickest failed cocotb case (module.case) of the results files, with its seconds."""
+    found = []
+    for path in paths:
+        try:
+            root = ElementTree.parse(path).getroot()
+        except (OSError, ElementTree.ParseError):
+            continue
+        for case in root.iter("testcase"):
+            if any(child.tag in ("failure", "error") for child in case):
+                found.append((float(case.get("time", 0)), f"{case.get('classname')}.{case.get('name')}"))
+    return min(found)[1] if found else ""
 
 
 def find_node(row, python):
@@ -332,9 +355,30 @@ def find_node(row, python):
     outcome = outcome_of(returncode, log)
     if outcome != "killed":
         return row["id"], None, outcome
-    failed = failing_cases(junit, work / "build" / "times.tsv")
+    failed, results = failing_cases(junit, work / "build" / "times.tsv")
     node = min(failed, key=failed.get)
-    return row["id"], (node, failed[node]), f"killed by {len(failed)} cases"
+    cases = narrow(row, python, work, node, failed_cocotb_cases(results.get(node, [])))
+    return row["id"], (node, failed[node], cases), f"killed by {len(failed)} cases"
+
+
+def narrow(row, python, work, node, cases):
+    """The cocotb cases, where on their own they pass on the design and fail on the mutant."""
+    if not cases:
+        return ""
+    clean = ROOT / "build" / "mutants" / f"{row['id']}_clean"
+    if clean.exists():
+        shutil.rmtree(clean)
+    shutil.copytree(ROOT / "rtl", clean / "rtl")
+    try:
+        returncode, log = pytest(clean, python, [node], [], cases=cases)
+        (clean / "pytest.log").write_text(log)
+        if outcome_of(returncode, log) != "survived":
+            return ""
+        returncode, log = pytest(work, python, [node], [], cases=cases)
+        (work / "narrowed.log").write_text(log)
+    except subprocess.TimeoutExpired:
+        return ""
+    return cases if outcome_of(returncode, log) == "killed" else ""
 
 
 def write_nodes(jobs, only=None):
@@ -343,7 +387,8 @@ def write_nodes(jobs, only=None):
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         found = list(pool.map(lambda row: find_node(row, sys.executable), rows))
     for identifier, node, outcome in found:
-        print(f"{identifier} {outcome}" + (f", quickest {node[0]} ({node[1]:.0f} s)" if node else ""))
+        print(f"{identifier} {outcome}" + (f", quickest {node[0]} ({node[1]:.0f} s)" if node else "")
+              + (f", narrowed to {node[2]}" if node and node[2] else ""))
         if node:
             nodes[identifier] = node
         else:
@@ -351,13 +396,15 @@ def write_nodes(jobs, only=None):
     with NODES.open("w") as handle:
         handle.write(
             "# Generated by scripts/mutants.py nodes: the quickest case of each mutant's test file\n"
-            "# that fails on the mutant, and its seconds there, which only order the runs. A mutant\n"
-            "# without a row, or whose case no longer fails, runs its whole test file.\n"
-            "id\tnode\tseconds\n"
+            "# that fails on the mutant, and its seconds there, which only order the runs. Cases\n"
+            "# names the quickest cocotb case that failed in it, where alone it also passes on the\n"
+            "# design and fails on the mutant, and the run is narrowed to it. A mutant without a\n"
+            "# row, or whose case no longer fails, runs its whole test file.\n"
+            "id\tnode\tseconds\tcases\n"
         )
         for identifier in sorted(nodes):
-            node, seconds = nodes[identifier]
-            handle.write(f"{identifier}\t{node}\t{seconds:.1f}\n")
+            node, seconds, cases = nodes[identifier]
+            handle.write(f"{identifier}\t{node}\t{seconds:.1f}\t{cases or '-'}\n")
 
 
 def count():
