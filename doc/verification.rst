@@ -739,6 +739,13 @@ and runs the row's test against it, which must fail. A build failure or a wall-c
 does not count as caught, while a test's simulated-time watchdog does. A row whose line moved
 is applied to the nearest line with the same text.
 
+To save time, a mutant first runs only the test case that caught it before, listed in
+``dv/mutants_nodes.tsv``, and where the table names a cocotb case, only that case (the
+simulation reads it from ``MTP_CASES``). If that run passes, the row's whole test file runs
+after it. ``scripts/mutants.py nodes`` writes the table. It runs the whole file on the
+mutant, takes the quickest failing test and its quickest failing cocotb case, and keeps the
+case only when that case on its own passes on the unchanged RTL and fails on the mutant.
+
 The 30 mutants are shared out per unit: common 2, cfg 3, duc 3, cfr 3, dpd 3, out 2, obs 2,
 align 2, cap 3, adapt 3, coef 2 and dma 2. A unit's share joins the table when its own tests
 first pass. Row M16 left the table because a later change deleted its line, and M24 was drawn in
