@@ -120,6 +120,8 @@ class CfgModel:
             copies = num_chains if reg["stride"] else 1
             for chain in range(copies):
                 self.by_offset[reg["offset"] + chain * reg["stride"]] = (name, chain)
+        self.reset_words = {self.offset(n, 0): r["reset"] for n, r in regs.items() if r["stride"]}
+        self.packed = {}
         self.reset()
 
     # State
@@ -210,8 +212,7 @@ class CfgModel:
         """A chain's view of a snapshot; unmapped chains use the reset values."""
         if chain < self.num_chains:
             return snap, chain
-        reset = {self.offset(n, 0): r["reset"] for n, r in self.regs.items() if r["stride"]}
-        return reset, 0
+        return self.reset_words, 0
 
     def pairs(self):
         return self.num_chains // 2
@@ -289,7 +290,17 @@ class CfgModel:
     # Outputs
 
     def cfg_value(self, snap=None):
+        # The tests compare the cfg output every cycle, and packing it takes about 2 ms of
+        # Python, so each distinct snapshot is packed once. The key is the snapshot's content.
         snap = self.committed if snap is None else snap
+        key = tuple(snap.items())
+        if key not in self.packed:
+            if len(self.packed) > 64:
+                self.packed.clear()
+            self.packed[key] = self.pack_cfg(snap)
+        return self.packed[key]
+
+    def pack_cfg(self, snap):
         p = Packer()
         for chain in reversed(range(MAX_CHAINS)):
             words, n = self.effective(snap, chain)
