@@ -9,7 +9,8 @@ Synthesis
 
 ``make timing`` synthesizes each unit on its own and times it with OpenSTA against 2.713 ns
 at the slow corner, before layout, with no wire load and an ideal clock. Every unit meets it,
-the CFR with the least slack (835 ps, one pulse-tap multiply in a generator).
+the CFR with the least slack (813.0 ps, one pulse-tap multiply in a generator). The units
+that the 400 MHz mode changed were timed again on the RTL of the mode, as below.
 
 ``make synth`` elaborates each build whole with slang and synthesizes every distinct module
 once at the ASAP7 slow corner (RVT cells, fakeram macros for arrays over 4,096 bits). The
@@ -30,6 +31,66 @@ reset buffers of layout.
 
 The module runs shared the machine with layout runs and tests (load average 11 to 25 on 8
 cores), so the synthesis times only give the order of magnitude.
+
+Unit timing of the 400 MHz mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The CFR, the DUC and the register file were run through ``make timing``
+(``syn/unit_timing.sh mtp_cfr mtp_duc mtp_cfg``) on the RTL of the mode. Each unit is
+synthesized with its default parameters, so the CFR and the DUC are in the lead's form
+(``Partner`` = 0) and the register file has four chains. The figures are register to
+register inside the unit. The last column is the slack of the 20th of the worst endpoints
+that the run lists, so every endpoint outside the list has at least that slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - WNS (ps)
+     - TNS (ps)
+     - worst data-path slack (ps)
+     - worst path
+     - 20th worst endpoint (ps)
+   * - CFR
+     - 0.0
+     - 0.0
+     - 813.0 (met)
+     - ``g_stage[2].u_stage.g_gen[1].u_gen.tap_q[0]`` to ``g_stage[2].u_stage.g_gen[1].u_gen.prod_iq_q[31]``
+     - 837.2
+   * - DUC
+     - 0.0
+     - 0.0
+     - 985.0 (met)
+     - ``g_carrier[0].u_carrier.u_q[20]`` to ``g_carrier[0].u_carrier.mix_qs_q[31]``
+     - 1,043.4
+   * - CFG
+     - 0.0
+     - 0.0
+     - 1,591.8 (met)
+     - ``u_commit.phase_q[1]`` to ``u_commit.strobe_count_q[31]``
+     - 1,647.0
+
+
+In the CFR all 20 worst endpoints are pulse-tap products of the generators, where the tap
+select sits in front of the 16x16 multiply, as before the mode. The peak queue, the generator
+allocation, the cross-lane window compares and the pulse sums of each stage are none of them,
+so each of their paths has at least 837.2 ps. In the DUC the worst paths are the mixer
+products and the filter products of both carriers, and the wide coefficient select into
+``coef_q`` is not among them (at least 1,043.4 ps). In the register file the strobe counter
+and the event counters take all 20 places, so the commit check with the mode-change causes,
+which ends in the pending struct and the commit status, has at least 1,647.0 ps. No path
+failed, so no RTL was changed.
+
+Some paths of the mode are still untimed. The link between the two halves of a wide pair
+crosses the unit ports, which ``make timing`` leaves unconstrained. Every link signal leaves
+its half from a flop and is registered on arrival in the other half, behind at most the gate
+of the cross sum in wide mode, so each of these paths is one flop to one flop through the
+top-level wiring. The partner's forms (``Partner`` = 1) of the CFR and the DUC were not run.
+They use the same logic with the other lane's window slots, table phases and start offset.
+Paths between the register file and the units, such as ``cfg`` into the DUC's coefficient
+select or the manager's bank write-back into the commit check, are paths between units, which
+only ``make synth`` times, and it has not been run on the mode. The CFR took about an hour to
+synthesize on the shared machine, and the DUC about half an hour.
 
 Cells and area
 ~~~~~~~~~~~~~~

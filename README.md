@@ -176,7 +176,7 @@ specification's limit or says that none is set.
 | mutants | each killed, proved equivalent or waived (at most two) | 36 killed, 4 equivalent (M10, M17, M38, M39), 1 waived (M12) | `make mutants` | `.ci/run` on a clean clone |
 | CI time, 8 cores | half an hour (the requirements' aim) | 2,020 s, 516 passed and 0 failed, with the 400 MHz mode (aim missed by 220 s) | `bash .ci/run` | a clean clone with an empty HOME, nothing else running |
 | CI time, 2 cores | none set; CI stops a run at two hours | not measured with the 400 MHz mode; release 1.1's ratio of 3.7 predicts about 7,400 s, over the limit | `taskset -c 0,1 bash .ci/run` | release 1.1's tree before its review fixes took 4,153 s |
-| setup slack before layout at 2.713 ns, worst unit | not negative | 835 ps (CFR) | `make timing` | `doc/implementation.rst`, Synthesis |
+| setup slack before layout at 2.713 ns, worst unit | not negative | 813.0 ps (CFR) | `make timing` | `doc/implementation.rst`, Synthesis |
 | synthesis, one chain and four chains | none set | 2,013,560 and 4,998,776 cells, 27 and 54 macros | `make synth` | `doc/implementation.rst`, Synthesis |
 | setup slack of the linked one-chain and four-chain builds at 2.713 ns, paths between units included | not negative | 680.3 ps in both (alignment into the engine) | `make synth` | `doc/implementation.rst`, Synthesis |
 | unit layouts: routed, no DRC, no negative slack at either corner | every unit | 13 layouts pass, `cap` with its eight macros among them; `cfr_parts`, `coef` and `solve_parts` miss hold at BC by 2.5, 4.9 and 3.6 ps on macro pins driven from input ports, `cfg` stopped before the end, and the modules in no passing layout are listed | `make pnr`, `make pnr-report` | `doc/implementation.rst`, Place and route |
