@@ -61,11 +61,15 @@ builds. These parts of the mode are not built or not shown yet.
        samples only.
    * - synthesis and layout of the changed units
      - ``make synth``, ``make pnr`` and the gate-level checks were not run on the RTL of the
-       mode. Only ``syn/unit_timing.sh`` ran on the output stage (worst slack 1,265 ps, the
-       block sum 1,283 ps) and on the half-band filter and predistorter (1,714 ps and
-       1,025.9 ps), at the slow corner before layout. The CFR's peak queue and generator
-       allocation, its cross-lane window compares and sums, the DUC's wide paths and the
-       deeper commit check of the register file are untimed.
+       mode. ``make timing`` meets 2.713 ns on every unit the mode changed, at the slow corner
+       before layout: the CFR with 813.0 ps (a generator's pulse-tap multiply), the DUC with
+       985.0 ps (a mixer product) and the register file with 1,591.8 ps (the strobe counter),
+       and in earlier runs the output stage with 1,265 ps (the block sum 1,283 ps), the
+       half-band filter with 1,714 ps and the predistorter with 1,025.9 ps. The CFR's queue,
+       allocation, window compares and sums, the DUC's wide coefficient select and the
+       commit check are outside the 20 worst endpoints of their units (Implementation,
+       section Synthesis). The links between the halves of a wide pair, the partner's forms of
+       the CFR and DUC and the paths from ``cfg`` into the units are still untimed.
    * - ``pulse_pair_banks`` is bounded
      - The proof of the pulse banks of a wide pair holds to depth 56, and no wide pulse is
        played within that depth, because the induction invariants of the pair (the lane bits
