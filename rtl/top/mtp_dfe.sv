@@ -849,6 +849,193 @@ module mtp_dfe
       |-> chain_lut_valid[2*p] && chain_lut_valid[2*p+1]
       && chain_lut_ready[2*p] && chain_lut_ready[2*p+1]);
   end
+
+  // Pair checks of the register file
+  // These restate the pair proofs of the register file on the raw structs, so that they do
+  // not lean on the register file's own view of the lead's slice.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic mtp_chain_cfg_t raw_slice(mtp_cfg_t raw, int unsigned ch);
+    return (ch % 2 == 1 && raw.chain[ch-ch%2].wide) ? raw.chain[ch-ch%2] : raw.chain[ch];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mtp_cfg_t             cfg_raw;
+  mtp_cfg_t             cfg_pending_raw;
+  logic                 cfg_pending;
+  logic                 imp_busy;
+  logic                 imp_pulse;
+  logic                 imp_lut;
+  logic [ChainIdxW-1:0] imp_chain;
+  logic                 imp_bank;
+
+  assign cfg_raw = u_cfg.u_commit.cfg_q;
+  assign cfg_pending_raw = u_cfg.u_commit.pending_cfg_q;
+  assign cfg_pending = u_cfg.u_commit.pending_q;
+  assign imp_busy = u_cfg.u_banks.imp_busy_q;
+  assign imp_pulse = imp_busy && u_cfg.u_banks.imp_target_q == ImportPulse;
+  assign imp_lut = imp_busy && u_cfg.u_banks.imp_target_q == ImportLut;
+  assign imp_chain = u_cfg.u_banks.imp_chain_q;
+  assign imp_bank = u_cfg.u_banks.imp_bank_q;
+
+  // Banks each chain selects or is about to select, the partner of a wide pair with the
+  // lead's owned select
+  logic [NumChains-1:0][1:0] pulse_used;
+  logic [NumChains-1:0][1:0] lut_used;
+  logic [NumChains-1:0]      own_live;
+  logic [NumChains-1:0]      own_bank_live;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChains; c++) begin
+      own_live[c] = chain_bank_own[c];
+      own_bank_live[c] = chain_bank_sel[c];
+      for (int unsigned b = 0; b < 2; b++) begin
+        pulse_used[c][b] = raw_slice(cfg_raw, c).cfr.pulse_bank == 1'(b) ||
+            (cfg_pending && raw_slice(cfg_pending_raw, c).cfr.pulse_bank == 1'(b));
+        lut_used[c][b] = raw_slice(cfg_raw, c).dpd.lut_bank == 1'(b) ||
+            (own_live[c] && own_bank_live[c] == 1'(b)) ||
+            (cfg_pending && raw_slice(cfg_pending_raw, c).dpd.lut_bank == 1'(b));
+      end
+    end
+  end
+
+  a_pulse_import_unused :
+  assert property (@(posedge clk) disable iff (!top_rst_n)
+    imp_pulse && 32'(imp_chain) < NumChains |-> !pulse_used[imp_chain][imp_bank]);
+
+  a_lut_import_unused :
+  assert property (@(posedge clk) disable iff (!top_rst_n)
+    imp_lut && 32'(imp_chain) < NumChains |-> !lut_used[imp_chain][imp_bank]);
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair_cfg_check
+    localparam int unsigned Lead = 2 * p;
+    localparam int unsigned Half = 2 * p + 1;
+
+    logic adapting;
+
+    assign adapting = cfg_raw.chain[Lead].wide || (cfg_pending && cfg_pending_raw.chain[Lead].wide);
+
+    a_pair_same_banks :
+    assert property (@(posedge clk) disable iff (!top_rst_n)
+      cfg_raw.chain[Lead].wide |-> cfg.chain[Half].wide
+      && cfg.chain[Half].cfr.pulse_bank == cfg_raw.chain[Lead].cfr.pulse_bank
+      && cfg.chain[Lead].cfr.pulse_bank == cfg_raw.chain[Lead].cfr.pulse_bank
+      && cfg.chain[Half].dpd.lut_bank == cfg.chain[Lead].dpd.lut_bank);
+
+    a_pair_same_select :
+    assert property (@(posedge clk) disable iff (!top_rst_n)
+      cfg_raw.chain[Lead].wide |-> own_live[Half] == own_live[Lead]
+      && (own_live[Half] ? own_bank_live[Half] : cfg.chain[Half].dpd.lut_bank)
+      == (own_live[Lead] ? own_bank_live[Lead] : cfg.chain[Lead].dpd.lut_bank));
+
+    a_partner_not_owned :
+    assert property (@(posedge clk) disable iff (!top_rst_n) adapting |-> !lut_bank_own[Half]);
+
+    a_table_import_not_partner :
+    assert property (@(posedge clk) disable iff (!top_rst_n)
+      imp_busy && !imp_pulse && imp_chain == ChainIdxW'(Half) |-> !adapting);
+
+    a_lut_import_both_halves :
+    assert property (@(posedge clk) disable iff (!top_rst_n)
+      imp_lut && imp_chain == ChainIdxW'(Lead) && cfg_raw.chain[Lead].wide
+      |-> u_cfg.u_banks.imp_mirror_q && !u_cfg.lut_valid[Half][imp_bank] && !lut_used[Half][imp_bank]);
+  end
+
+  // Pair checks of the predistorters
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair_dpd_check
+    localparam int unsigned Lead = 2 * p;
+    localparam int unsigned Half = 2 * p + 1;
+    localparam int unsigned ReadStage = MagLatency + 1 + mtp_dpd_pkg::BranchBankLead;
+    localparam int unsigned ActDepth = MagLatency + 1 + mtp_dpd_pkg::BranchDepth + 5;
+
+    logic dpd_rst_n;
+
+    assign dpd_rst_n = chain_rst_n[Lead][RstDpd] && chain_rst_n[Half][RstDpd];
+
+    for (genvar s = 0; s < ActDepth; s++) begin : g_stage
+      a_pair_dpd_mode :
+      assert property (@(posedge clk) disable iff (!dpd_rst_n)
+        g_chain[Half].u_chain.u_dpd.stage_wide[s] == g_chain[Lead].u_chain.u_dpd.stage_wide[s]);
+
+      a_pair_dpd_bank :
+      assert property (@(posedge clk) disable iff (!dpd_rst_n)
+        g_chain[Lead].u_chain.u_dpd.stage_wide[s] |->
+        g_chain[Half].u_chain.u_dpd.stage_cfg[s].lut_bank
+        == g_chain[Lead].u_chain.u_dpd.stage_cfg[s].lut_bank);
+    end
+
+    // A write landing in either half misses the bank of every wide pair up to the read stage
+    for (genvar s = 0; s <= ReadStage; s++) begin : g_write
+      a_pair_dpd_write_unused_lead :
+      assert property (@(posedge clk) disable iff (!dpd_rst_n)
+        g_chain[Lead].u_chain.u_dpd.wr_valid_q && g_chain[Lead].u_chain.u_dpd.stage_wide[s]
+        |-> g_chain[Lead].u_chain.u_dpd.wr_bank_q != g_chain[Lead].u_chain.u_dpd.stage_cfg[s].lut_bank
+        && g_chain[Lead].u_chain.u_dpd.wr_bank_q != g_chain[Half].u_chain.u_dpd.stage_cfg[s].lut_bank);
+
+      a_pair_dpd_write_unused_half :
+      assert property (@(posedge clk) disable iff (!dpd_rst_n)
+        g_chain[Half].u_chain.u_dpd.wr_valid_q && g_chain[Lead].u_chain.u_dpd.stage_wide[s]
+        |-> g_chain[Half].u_chain.u_dpd.wr_bank_q != g_chain[Lead].u_chain.u_dpd.stage_cfg[s].lut_bank
+        && g_chain[Half].u_chain.u_dpd.wr_bank_q != g_chain[Half].u_chain.u_dpd.stage_cfg[s].lut_bank);
+    end
+  end
+
+  // Pair checks of the CFR stages
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair_cfr_check
+    localparam int unsigned Lead = 2 * p;
+    localparam int unsigned Half = 2 * p + 1;
+
+    logic cfr_rst_n;
+
+    assign cfr_rst_n = chain_rst_n[Lead][RstCfr] && chain_rst_n[Half][RstCfr];
+
+    for (genvar s = 0; s < CfrStages; s++) begin : g_stage
+      logic wide_both;
+      logic [1:0] lead_written;
+      logic [1:0] half_written;
+
+      assign wide_both = g_chain[Lead].u_chain.u_cfr.g_stage[s].u_stage.wide_q
+          && g_chain[Half].u_chain.u_cfr.g_stage[s].u_stage.wide_q;
+      assign lead_written = g_chain[Lead].u_chain.u_cfr.g_stage[s].u_pulse_store.ram_we;
+      assign half_written = g_chain[Half].u_chain.u_cfr.g_stage[s].u_pulse_store.ram_we;
+
+      a_pair_cfr_mode :
+      assert property (@(posedge clk) disable iff (!cfr_rst_n)
+        g_chain[Half].u_chain.u_cfr.g_stage[s].u_stage.wide_q
+        == g_chain[Lead].u_chain.u_cfr.g_stage[s].u_stage.wide_q);
+
+      a_pair_cfr_bank :
+      assert property (@(posedge clk) disable iff (!cfr_rst_n)
+        wide_both |-> g_chain[Half].u_chain.u_cfr.g_stage[s].u_stage.pulse_bank_q
+        == g_chain[Lead].u_chain.u_cfr.g_stage[s].u_stage.pulse_bank_q);
+
+      // A write into one half misses the bank that the other half of a wide pair applies
+      a_pair_cfr_write_unused :
+      assert property (@(posedge clk) disable iff (!cfr_rst_n)
+        wide_both |->
+        !lead_written[g_chain[Half].u_chain.u_cfr.g_stage[s].u_stage.pulse_bank_q]
+        && !half_written[g_chain[Lead].u_chain.u_cfr.g_stage[s].u_stage.pulse_bank_q]);
+
+      // The stage lets go of a bank under import only when a marker arrives, so a pulse
+      // import into the bank that a half applies must have a marker on its way
+      a_pair_import_not_applied :
+      assert property (@(posedge clk) disable iff (!cfr_rst_n)
+        imp_pulse && !u_cfg.u_commit.busy && !u_cfg.u_commit.marker
+        && (imp_chain == ChainIdxW'(Lead) || imp_chain == ChainIdxW'(Half))
+        |-> (imp_chain == ChainIdxW'(Lead)
+            ? g_chain[Lead].u_chain.u_cfr.g_stage[s].u_stage.pulse_bank_q
+            : g_chain[Half].u_chain.u_cfr.g_stage[s].u_stage.pulse_bank_q) != imp_bank);
+
+      // Both halves latch the bank of a wide pulse when the generator pair is allocated
+      for (genvar g = 0; g < CfrGenerators; g++) begin : g_gen
+        a_pair_alloc_bank :
+        assert property (@(posedge clk) disable iff (!cfr_rst_n)
+          wide_both && g_chain[Lead].u_chain.u_cfr.g_stage[s].u_stage.alloc_q[g]
+          && g_chain[Half].u_chain.u_cfr.g_stage[s].u_stage.alloc_q[g]
+          |-> g_chain[Half].u_chain.u_cfr.g_stage[s].u_stage.g_gen[g].u_gen.pend_bank_q
+          == g_chain[Lead].u_chain.u_cfr.g_stage[s].u_stage.g_gen[g].u_gen.pend_bank_q);
+      end
+    end
+  end
 `endif
 
 endmodule
