@@ -706,6 +706,10 @@ case                                      check
                                           coefficient import refused with IMP REASON 4 and no AXI
                                           read, a pulse import to the partner accepted, the
                                           output bit-exact on the lead's bank (W-4)
+``partner_pulse_import_in_use_refused``   with the pair on pulse bank 1 and the partner's own,
+                                          unused struct committed with bank 0, pulse imports into
+                                          bank 1 of either half refused with IMP REASON 2 and no
+                                          AXI read, and bank 0 of the partner still imported
 ``average_block_sum_w9``                  every sample at (-32768, -32768) for a whole block of
                                           2^15 clocks: the block sum of 2^48 raises the average
                                           event, the ramp falls from the block end + 5 and

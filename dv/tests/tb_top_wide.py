@@ -27,6 +27,7 @@ MODE_CAUSES = ("ENABLE", "JOB", "CAPTURE", "TRIAL", "IMPORT")
 REASON_PULSE_BANK = 2
 REASON_LUT_BANK = 3
 REASON_MODE = 4
+IMPORT_SELECTED = 2
 IMPORT_LUT = 1
 IMPORT_COEF = 2
 LUT_HOST_BASE = 0x1_0000_0000
@@ -1304,6 +1305,47 @@ async def partner_lut_import_refused_w4(dut):
     model = wide.model_wide(streams, schedule_from([(k0, config)]), k0 + length + 300, None, lut)
     compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="LUT bank 1 on air")
     bench.log(f"refusals (target, bank, pslverr, REASON, REFUSED) {outcomes}; {compared} clocks bit-exact on bank 1")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def partner_pulse_import_in_use_refused(dut):
+    """A pulse import into the bank a wide pair applies is refused on both halves, whatever the partner's own field names."""
+    bench = WideBench(dut, seed=83)
+    await bench.start()
+    dfe = bench.dfe
+    lead, partner = 0, 1
+    pulse = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE))
+    await enter_wide_with_tables(bench, lead, np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse]))
+    config = wide_config(LAYOUT_WIDE, replace(LAYOUT_CFR, pulse_bank=1))
+    await bench.write_chain(lead, config)
+
+    # The partner's own struct, unused while the pair is wide, names bank 0 and is committed too
+    idle = replace(config, enable=False, wide=False, cfr=replace(LAYOUT_CFR, stages=0, pulse_bank=0))
+    await bench.write_chain(partner, idle)
+    await dfe.commit()
+    await bench.harness.wait_cycles(1000)
+
+    even, odd = wide.split_wide_pulse(pulse)
+    address = wide.PULSE_HOST_BASE + 0x8000
+    dfe.harness.axi.write_bytes(address, cfr_table(odd))
+    reads = len(bench.harness.axi.read_log)
+    outcomes = []
+    for chain in (partner, lead):
+        error, reason = await bench.import_start(wide.IMPORT_PULSE, chain, 1, address)
+        refused = bench.regs["IMP_STATUS"].decode(await dfe.read("IMP_STATUS"), "REFUSED")
+        outcomes.append((chain, int(error), reason, refused))
+        expect(error and reason == IMPORT_SELECTED and refused,
+               f"pulse import to bank 1 of chain {chain}: pslverr {int(error)}, REASON {reason}, REFUSED {refused}")
+        await dfe.write("IMP_STATUS", bench.regs["IMP_STATUS"].encode(refused=1))
+    await bench.harness.wait_cycles(200)
+    expect(len(bench.harness.axi.read_log) == reads, "a refused import read host memory")
+
+    # The idle bank 0 of the partner still takes its half of the pulse
+    await wide.import_pulse_bank(dfe, partner, 0, odd, address)
+    pulse_valid, _ = await bench.bank_valid()
+    expect(pulse_valid & 0b1010 == 0b1010 and pulse_valid & 0b0100,
+           f"BANK_VALID.PULSE {pulse_valid:#x} after the partner's import of bank 0")
+    bench.log(f"refusals (chain, pslverr, REASON, REFUSED) {outcomes}; BANK_VALID.PULSE {pulse_valid:#x}")
 
 
 # W-2: the full peak queue counted at the top level

@@ -23,6 +23,7 @@ TWO_CHAINS = [
     "queue_full_miss_w2",
     "mode_change_in_flight_w3",
     "partner_lut_import_refused_w4",
+    "partner_pulse_import_in_use_refused",
     "average_block_sum_w9",
     "window_zero_w8",
     "wide_pulse_halves_w10",
