@@ -74,12 +74,19 @@ builds. These parts of the mode are not built or not shown yet.
      - The proof of the pulse banks of a wide pair holds to depth 56, and no wide pulse is
        played within that depth, because the induction invariants of the pair (the lane bits
        in the queue, each generator's remaining count with the extra clock of a lane-1 pulse,
-       and the halves' generator states) are not written. The deeper steps took over 20 s each.
-   * - pair properties without a concurrent form
-     - Of the properties of ``pair_banks``, ``lut_pair_banks`` and ``pulse_pair_banks`` that
-       compare the two halves, only the equal configuration slices run as an assertion in
-       ``make test`` (``a_pair_same_slice``). The equal banks of the two predistorters and CFR
-       stages, the allocation bank and the pair import properties run only in the proofs.
+       and the halves' generator states) are not written. The deeper steps took over 20 s each,
+       and abc pdr on the same harness without those invariants did not decide the proof in a
+       short run by hand.
+   * - concurrent forms of the pair properties
+     - The properties of ``pair_banks``, ``lut_pair_banks`` and ``pulse_pair_banks`` that
+       compare the two halves run as assertions in ``mtp_dfe``. Eight of the new ones
+       (``a_lut_import_unused``, ``a_lut_import_both_halves``, ``a_partner_not_owned``,
+       ``a_pair_dpd_mode``, both ``a_pair_dpd_write_unused`` checks, ``a_pair_cfr_mode`` and
+       ``a_pair_alloc_bank``) and the earlier ``a_pair_lut_both`` and ``a_pair_lockstep`` were
+       not shown to fail in simulation. None of the deliberate test bugs of the proofs made
+       them fail, and no other fault was run against them. The new assertions ran only in the
+       top-level wide tests, not yet in the rest of ``make test``.
+       ``import_chain_mapped`` and ``lut_import_invalid`` have no concurrent form.
    * - assumption of ``lut_pair_banks``
      - The proof assumes that the coefficient manager takes a chain only while it is enabled
        and adapts in the committed configuration, and it models the commit with a small model

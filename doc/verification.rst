@@ -1775,8 +1775,8 @@ The properties, apart from the lemmas that only help the induction, also run in 
 during ``make test`` as concurrent assertions at the end of the RTL module they speak of.
 Three have no concurrent form (``import_not_pending``, ``write_in_capture`` and
 ``write_not_owned``), for the reasons given with their proofs below. The properties of the wide
-pair proofs mostly compare the two halves of a pair, and only some of them have a concurrent
-form yet (see Wide pair proofs).
+pair proofs that compare the two halves of a pair run in the top level, which contains both
+halves, and two properties of ``pair_banks`` have no concurrent form (see Wide pair proofs).
 
 The script runs each task in ``$(BUILD)/formal/<proof>/proof``, ``JOBS`` at a time, with a
 wall-clock limit of 900 s per run. Then, for each row of ``bug.tsv`` (file, line, old text, new
@@ -2199,17 +2199,61 @@ partner's idle first clock, the lane bits in the queue and the peak pipeline, th
 clock count of each generator (one more for a lane-1 pulse), and generator states that are
 equal across the halves apart from that one-clock shift. They are not written yet.
 
-The properties that have a concurrent form in the RTL are ``table_import_not_partner``
-(``a_no_partner_table_import`` in ``mtp_cfg_banks``, at acceptance), ``pair_lockstep``
-(``a_pair_lockstep`` in ``mtp_cfr_stage``), ``pair_write_both`` (``a_pair_lut_both`` in
-``mtp_dfe``) and the per-half parts of the write properties (``a_write_not_readable`` in
-``mtp_dpd``, and ``a_no_write_busy_bank``, ``a_read_busy_bank`` and ``a_fill_busy_bank`` in
-``mtp_cfr_pulse_store``, which rest on the stage's busy bits rather than on the bank it
-applies). The import properties exist in simulation only against the bank use
-(``a_pulse_import_stays_unselected`` and ``a_lut_import_stays_unselected``), which cannot see a
-bank use that drops the lead's slice. The comparisons of two halves (``pair_same_*``,
-``pair_alloc_bank``) have no concurrent form, because they span two instances and the RTL was
-not changed in this work. Their place is the top level, which instantiates both halves.
+Every property of the three pair proofs that compares the two halves also runs as a concurrent
+assertion in the assertion section of ``mtp_dfe``, which contains both halves. The assertions
+reach into the register file and the chain units by hierarchical name. Like the harnesses,
+those of the register file build the pair view from the raw committed and pending structs
+(``cfg_q`` and ``pending_cfg_q`` of ``mtp_cfg_commit``), so they do not rest on the register
+file's view of the lead's slice. They run in every top-level test of ``make test``. The pair
+unit testbenches contain no ``mtp_dfe`` and do not run them.
+
+============================  =======================================  ======================
+formal property               assertion in ``mtp_dfe``                 fired by
+============================  =======================================  ======================
+``pair_same_slice``           ``a_pair_same_slice``                    ``mtp_cfg_reg_pkg.sv``
+``pair_same_banks``           ``a_pair_same_banks``                    ``mtp_cfg_reg_pkg.sv``
+``pair_same_select``          ``a_pair_same_select``                   ``mtp_cfg_reg_pkg.sv``
+``pulse_import_unused``       ``a_pulse_import_unused``                ``mtp_cfg_commit.sv``
+``lut_import_unused``         ``a_lut_import_unused``                  not shown
+``table_import_not_partner``  ``a_table_import_not_partner``           ``mtp_cfg_banks.sv``
+``lut_import_both_halves``    ``a_lut_import_both_halves``             not shown
+``partner_not_owned``         ``a_partner_not_owned``                  not shown
+``pair_same_mode`` (LUT)      ``a_pair_dpd_mode``                      not shown
+``pair_same_bank`` (LUT)      ``a_pair_dpd_bank``                      ``mtp_cfg_reg_pkg.sv``
+``pair_write_unused``         ``a_pair_dpd_write_unused_lead``,        not shown
+                              ``a_pair_dpd_write_unused_half``
+``pair_write_both``           ``a_pair_lut_both``                      not shown
+``pair_same_mode`` (pulse)    ``a_pair_cfr_mode``                      not shown
+``pair_same_bank`` (pulse)    ``a_pair_cfr_bank``                      ``mtp_cfg_reg_pkg.sv``
+``pair_lockstep``             ``a_pair_lockstep`` (``mtp_cfr_stage``)  not shown
+``pair_alloc_bank``           ``a_pair_alloc_bank``                    not shown
+``pair_write_not_applied``    ``a_pair_cfr_write_unused``              ``mtp_cfg_reg_pkg.sv``
+``pair_import_not_applied``   ``a_pair_import_not_applied``            ``mtp_cfg_commit.sv``
+============================  =======================================  ======================
+
+The last column names the deliberate test bug of ``bug.tsv`` that made the assertion fail in
+simulation. Each bug was applied to a copy of the repository, whose ``dv/simrun.py`` also raised
+Verilator's error limit (``+verilator+error+limit``) so that every failing assertion was
+reported and not only the first. With the ``mtp_cfg_reg_pkg.sv`` bug,
+``bank_switches_and_imports_in_traffic`` and ``partner_lut_import_refused_w4`` both failed on
+``a_pair_same_slice``, ``a_pair_same_banks`` and ``a_pair_same_select``, the first case also on
+``a_pair_cfr_bank`` and ``a_pair_cfr_write_unused`` and the second on ``a_pair_dpd_bank``. With the
+``mtp_cfg_banks.sv`` bug, ``partner_lut_import_refused_w4`` failed on
+``a_no_partner_table_import`` of ``mtp_cfg_banks`` and then ``a_table_import_not_partner``.
+With the ``mtp_cfg_commit.sv`` bug, ``partner_pulse_import_in_use_refused`` failed on
+``a_pulse_not_in_use`` of ``mtp_cfg_banks``, ``a_pulse_import_unused`` and
+``a_pair_import_not_applied``. No earlier top-level case imports a pulse into the bank that a
+wide pair applies, so that case was added for this check.
+
+No run of the three bugs made the assertions marked "not shown" fail, and no other fault was
+run against them, so their failure in simulation is not demonstrated. The new assertions were
+run in the top-level wide cases of ``test_top_wide.py`` and ``test_top_wide_model.py`` only, and
+not yet in the other top-level tests. The properties that concern one chain only keep their
+earlier forms: ``pulse_import_invalid`` as ``a_pulse_import_invalid`` in ``mtp_cfg_banks``,
+and the per-half parts of the write properties as ``a_write_not_readable`` in ``mtp_dpd`` and
+``a_no_write_busy_bank``, ``a_read_busy_bank`` and ``a_fill_busy_bank`` in
+``mtp_cfr_pulse_store``. ``import_chain_mapped`` and ``lut_import_invalid`` have no concurrent
+form.
 
 Capture slot proof
 ~~~~~~~~~~~~~~~~~~

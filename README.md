@@ -213,9 +213,9 @@ bank), each fixed and covered by a test that failed before the fix.
 side of every interface free within the rules of the specification. Each proof also runs on a
 copy with one or more deliberate test bugs, and the target fails unless each run finds a
 counterexample. The same properties, except `import_not_pending`, `write_in_capture` and
-`write_not_owned`, run as assertions in `make test`. Of the pair proofs' properties that
-compare the two halves, only the equal configuration slices have a concurrent form so far
-(`a_pair_same_slice` in the top level), and the rest are listed in the known issues. The verification notes
+`write_not_owned`, run as assertions in `make test`. The pair proofs' properties that compare
+the two halves run as assertions in the top level, and those not yet shown to fail in simulation
+are listed in the known issues. The verification notes
 (`doc/verification.rst`, section Formal proofs) give the sizes, the run times and what each
 proof leaves out.
 
