@@ -85,8 +85,8 @@ builds. These parts of the mode are not built or not shown yet.
        ``a_pair_alloc_bank``) and the earlier ``a_pair_lut_both`` and ``a_pair_lockstep`` were
        not shown to fail in simulation. None of the deliberate test bugs of the proofs made
        them fail, and no other fault was run against them. The new assertions have run in the
-       top-level wide, transmit, capture, feature and PA tests, not yet in the rest of
-       ``make test``.
+       top-level wide, transmit, capture, feature, PA, reset and one-chain tests, not yet in
+       the rest of ``make test`` (adaptation, alignment, scheduler, judge, JESD and CFR).
        ``import_chain_mapped`` and ``lut_import_invalid`` have no concurrent form.
    * - assumption of ``lut_pair_banks``
      - The proof assumes that the coefficient manager takes a chain only while it is enabled

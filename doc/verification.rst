@@ -2248,8 +2248,9 @@ wide pair applies, so that case was added for this check.
 No run of the three bugs made the assertions marked "not shown" fail, and no other fault was
 run against them, so their failure in simulation is not demonstrated. The new assertions
 passed in ``test_top_wide.py``, ``test_top_wide_model.py``, ``test_top_transmit.py``,
-``test_top_capture.py``, ``test_top_features.py`` and ``test_top_pa.py`` and have not yet run in
-the other top-level tests. The properties that concern one chain only keep their
+``test_top_capture.py``, ``test_top_features.py``, ``test_top_pa.py``, ``test_top_reset.py`` and
+``test_top_one_chain.py`` (whose one-chain build has no pair, so only the two import checks
+apply there) and have not yet run in the other top-level tests. The properties that concern one chain only keep their
 earlier forms: ``pulse_import_invalid`` as ``a_pulse_import_invalid`` in ``mtp_cfg_banks``,
 and the per-half parts of the write properties as ``a_write_not_readable`` in ``mtp_dpd`` and
 ``a_no_write_busy_bank``, ``a_read_busy_bank`` and ``a_fill_busy_bank`` in
