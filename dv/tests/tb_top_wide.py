@@ -1315,7 +1315,7 @@ async def partner_pulse_import_in_use_refused(dut):
     dfe = bench.dfe
     lead, partner = 0, 1
     pulse = wide.design_wide_pulse(pulse_bands(LAYOUT_WIDE))
-    await enter_wide_with_tables(bench, lead, np.stack([np.zeros(wide.WIDE_TAPS, dtype=complex), pulse]))
+    await enter_wide_with_tables(bench, lead, bank_one(pulse))
     config = wide_config(LAYOUT_WIDE, replace(LAYOUT_CFR, pulse_bank=1))
     await bench.write_chain(lead, config)
 
