@@ -44,8 +44,9 @@ captures of the bank under trial. A set of k captures keeps the sums ``S = sum x
 ``V * inv(k)^2``, with ``inv(k)`` the float nearest 1/k and ``inv(k)^2`` the constant
 ``inv(k) * inv(k)`` rounded to single. The corrected NMSE x of the NMSE task lies in 0 .. 1.
 
-The variance v of one capture has two terms. The first is the feedback noise, from the standard
-error sigma of the NMSE task. The second is the scatter that comes with the waveform content of
+The variance v of one capture has two terms. The first is the feedback noise, the square of the
+standard error sigma of the NMSE task, ``(r^2 + 2 r x) / count`` (see :doc:`engine`, section NMSE
+task). It is taken at the capture's own x and count, like the scatter term below. The second is the scatter that comes with the waveform content of
 each capture window, which the noise does not explain: with the feedback noise off and the
 alignment fixed, the corrected NMSE of one bank still moves by 11% to 15% (relative standard
 deviation) between 2,048-sample captures, and by half that at 8,192 samples. We model it as a
@@ -83,7 +84,8 @@ When step 3 of a job has measured x:
 * **A baseline and no trial.** The bank on air is the last good one, so x should be one more
   capture of the baseline. It is first checked against the baseline with the variance of one
   capture at the level B, ``qb = B * c``, ``wb = qb * s``, ``vb = qb * wb + sigma * sigma``,
-  and ``e = x - B``. If ``e * e > (vb + VB) * 9``, the capture and the baseline disagree,
+  and ``e = x - B``. The noise term is the capture's own, because the manager gets sigma and
+  not the noise ratio and the count that it comes from. If ``e * e > (vb + VB) * 9``, the capture and the baseline disagree,
   whichever of them is wrong: the baseline is cleared, x and v become the chain's measurement,
   and the job ends with ``EndMeasure``. Otherwise x and v are added to the baseline if it has
   fewer than eight captures, and the job goes on to step 4. A baseline therefore grows past two

@@ -50,14 +50,35 @@ From the alignment result (see :doc:`align`) and the noise power register ``P_no
 ``G``                          ``fyu * rcp(fuu)``, the complex gain with y = G ua
 ``rho``                        ``|fyu|^2 * rcp(fyy * fuu)``
 ``r``                          ``P_noise * i2f(count) * rcp(fyy)``, the noise ratio
-``nmse``                       ``1 - rho - r``, or 0 when that is finite and negative
-``sigma``                      ``2 * r * rsqrt(i2f(count))``, its standard error
+``nmse``                       x = ``1 - rho - r``, or 0 when that is finite and negative
+``sigma``                      ``sqrt(r * (r + 2 * x) * rcp(i2f(count)))``, its standard error
 ============================== =================================================================
 
 ``|z|^2`` is ``re * re + im * im``. A non-finite ``nmse`` is reported as it is, and the
-coefficient manager treats it as a rejected capture. The model computes the same quantities in
-float64, and the engine's results must be within a relative error of 2^-16 of the model's for G,
-and within 2^-20 plus 2^-16 of the model's value for nmse and sigma.
+coefficient manager treats it as a rejected capture. The engine takes the square root as
+``rcp(rsqrt(t))`` and multiplies by ``rsqrt(i2f(count))`` last, so a noise power of 0 gives a
+sigma of exactly 0. A negative noise power can make the term under the root negative, and then
+sigma is a NaN. The model computes the same quantities in float64, and the engine's results
+must be within a relative error of 2^-16 of the model's for G, and within 2^-20 plus 2^-16 of
+the model's value for nmse and sigma.
+
+Sigma is the standard error of x that the feedback noise causes. We write the feedback as
+y = s + n, with s the PA output on the feedback scale and n complex Gaussian noise of power
+P per sample (``P_noise``), independent of the reference. The residual energy of the fit,
+``syy - |syu|^2 / suu``, has the noise part ``2 Re(sum conj(e) * n) + (|n'|^2 - count * P)``,
+where e is the part of s that the gain does not explain (energy ``x * syy``) and n' the noise
+outside the direction of ua. The first term has the variance ``2 * P * x * syy`` and the second
+``count * P^2``, and they are uncorrelated. Dividing by ``syy``, with ``r = P * count / syy``,
+gives
+
+``sigma^2 = (r^2 + 2 * r * x) / count``
+
+to first order. The r^2 term is the scatter of the noise energy that the correction removes,
+and ``2 r x`` is the noise that mixes with the residual of the bank. Releases 1.0 and 1.1 used
+``2 r / sqrt(count)``, four times this variance at the floor (x = 0) and still more than it
+below x = 1.5 r, where well adapted banks sit at 30 dB feedback SNR. ``make judge-scatter``
+compares sigma with the measured noise scatter (see the verification document, section Judging
+at 30 dB feedback SNR).
 
 Basis functions
 ---------------

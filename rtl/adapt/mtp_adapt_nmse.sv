@@ -30,15 +30,14 @@ module mtp_adapt_nmse
 );
 
   localparam int unsigned SlotW = 5;
-  localparam int unsigned Slots = 28;
-  localparam int unsigned ProgramLength = 25;
+  localparam int unsigned Slots = 32;
+  localparam int unsigned ProgramLength = 30;
   localparam int unsigned PcW = 5;
   localparam int unsigned I2fLatency = 3;
   localparam int unsigned DrainW = 5;
   localparam mtp_fp_t One = 32'h3f80_0000;
-  localparam mtp_fp_t Two = 32'h4000_0000;
 
-  // Operand slots: 0-4 converted inputs, 5-7 constants, 8 and up results
+  // Operand slots: 0-4 converted inputs, 5-6 constants, 7 and up results
   localparam logic [SlotW-1:0] SlotUu = 5'd0;
   localparam logic [SlotW-1:0] SlotYy = 5'd1;
   localparam logic [SlotW-1:0] SlotYuRe = 5'd2;
@@ -46,27 +45,34 @@ module mtp_adapt_nmse
   localparam logic [SlotW-1:0] SlotCount = 5'd4;
   localparam logic [SlotW-1:0] SlotNoise = 5'd5;
   localparam logic [SlotW-1:0] SlotOne = 5'd6;
-  localparam logic [SlotW-1:0] SlotTwo = 5'd7;
-  localparam logic [SlotW-1:0] SlotRsqrtUu = 5'd8;
-  localparam logic [SlotW-1:0] SlotProdYyUu = 5'd9;
-  localparam logic [SlotW-1:0] SlotSquareRe = 5'd10;
-  localparam logic [SlotW-1:0] SlotSquareIm = 5'd11;
-  localparam logic [SlotW-1:0] SlotNoiseCount = 5'd12;
-  localparam logic [SlotW-1:0] SlotRsqrtProd = 5'd13;
-  localparam logic [SlotW-1:0] SlotRsqrtYy = 5'd14;
-  localparam logic [SlotW-1:0] SlotRsqrtCount = 5'd15;
-  localparam logic [SlotW-1:0] SlotPowerYu = 5'd16;
-  localparam logic [SlotW-1:0] SlotRcpUu = 5'd17;
-  localparam logic [SlotW-1:0] SlotGainRe = 5'd18;
-  localparam logic [SlotW-1:0] SlotGainIm = 5'd19;
-  localparam logic [SlotW-1:0] SlotRcpProd = 5'd20;
-  localparam logic [SlotW-1:0] SlotRcpYy = 5'd21;
-  localparam logic [SlotW-1:0] SlotRho = 5'd22;
-  localparam logic [SlotW-1:0] SlotRatio = 5'd23;
-  localparam logic [SlotW-1:0] SlotOneMinusRho = 5'd24;
-  localparam logic [SlotW-1:0] SlotTwiceRatio = 5'd25;
-  localparam logic [SlotW-1:0] SlotNmse = 5'd26;
-  localparam logic [SlotW-1:0] SlotSigma = 5'd27;
+  localparam logic [SlotW-1:0] SlotRsqrtUu = 5'd7;
+  localparam logic [SlotW-1:0] SlotProdYyUu = 5'd8;
+  localparam logic [SlotW-1:0] SlotSquareRe = 5'd9;
+  localparam logic [SlotW-1:0] SlotSquareIm = 5'd10;
+  localparam logic [SlotW-1:0] SlotNoiseCount = 5'd11;
+  localparam logic [SlotW-1:0] SlotRsqrtProd = 5'd12;
+  localparam logic [SlotW-1:0] SlotRsqrtYy = 5'd13;
+  localparam logic [SlotW-1:0] SlotRsqrtCount = 5'd14;
+  localparam logic [SlotW-1:0] SlotPowerYu = 5'd15;
+  localparam logic [SlotW-1:0] SlotRcpUu = 5'd16;
+  localparam logic [SlotW-1:0] SlotGainRe = 5'd17;
+  localparam logic [SlotW-1:0] SlotGainIm = 5'd18;
+  localparam logic [SlotW-1:0] SlotRcpProd = 5'd19;
+  localparam logic [SlotW-1:0] SlotRcpYy = 5'd20;
+  localparam logic [SlotW-1:0] SlotRho = 5'd21;
+  localparam logic [SlotW-1:0] SlotRatio = 5'd22;
+  localparam logic [SlotW-1:0] SlotOneMinusRho = 5'd23;
+  localparam logic [SlotW-1:0] SlotNmse = 5'd24;
+  localparam logic [SlotW-1:0] SlotTwiceNmse = 5'd25;
+  localparam logic [SlotW-1:0] SlotNoiseLevel = 5'd26;
+  localparam logic [SlotW-1:0] SlotNoiseTerm = 5'd27;
+  localparam logic [SlotW-1:0] SlotRsqrtTerm = 5'd28;
+  localparam logic [SlotW-1:0] SlotFourthRoot = 5'd29;
+  localparam logic [SlotW-1:0] SlotRootTerm = 5'd30;
+  localparam logic [SlotW-1:0] SlotSigma = 5'd31;
+
+  // Slots that hold their value from the accept on
+  localparam logic [Slots-1:0] ConstantSlots = 1 << SlotNoise | 1 << SlotOne;
 
   typedef enum logic [1:0] {
     OpI2f   = 2'd0,
@@ -155,14 +161,56 @@ module mtp_adapt_nmse
       5'd21:
       word = '{op: OpAdd, sub: 1'b1, src_a: SlotOne, src_b: SlotRho, dest: SlotOneMinusRho};
       5'd22:
-      word = '{op: OpMul, sub: 1'b0, src_a: SlotRatio, src_b: SlotTwo, dest: SlotTwiceRatio};
-      5'd23:
       word = '{op: OpAdd, sub: 1'b1, src_a: SlotOneMinusRho, src_b: SlotRatio, dest: SlotNmse};
+
+      // Standard error, sqrt(r * (r + 2 x) / count)
+      5'd23:
+      word = '{op: OpAdd, sub: 1'b0, src_a: SlotNmse, src_b: SlotNmse, dest: SlotTwiceNmse};
       5'd24:
+      word = '{
+          op: OpAdd,
+          sub: 1'b0,
+          src_a: SlotRatio,
+          src_b: SlotTwiceNmse,
+          dest: SlotNoiseLevel
+      };
+      5'd25:
       word = '{
           op: OpMul,
           sub: 1'b0,
-          src_a: SlotTwiceRatio,
+          src_a: SlotRatio,
+          src_b: SlotNoiseLevel,
+          dest: SlotNoiseTerm
+      };
+      5'd26:
+      word = '{
+          op: OpRsqrt,
+          sub: 1'b0,
+          src_a: SlotNoiseTerm,
+          src_b: SlotNoiseTerm,
+          dest: SlotRsqrtTerm
+      };
+      5'd27:
+      word = '{
+          op: OpRsqrt,
+          sub: 1'b0,
+          src_a: SlotRsqrtTerm,
+          src_b: SlotRsqrtTerm,
+          dest: SlotFourthRoot
+      };
+      5'd28:
+      word = '{
+          op: OpMul,
+          sub: 1'b0,
+          src_a: SlotFourthRoot,
+          src_b: SlotFourthRoot,
+          dest: SlotRootTerm
+      };
+      5'd29:
+      word = '{
+          op: OpMul,
+          sub: 1'b0,
+          src_a: SlotRootTerm,
           src_b: SlotRsqrtCount,
           dest: SlotSigma
       };
@@ -257,7 +305,6 @@ module mtp_adapt_nmse
     case (index)
       SlotNoise: return noise_q;
       SlotOne:   return One;
-      SlotTwo:   return Two;
       default:   return slot_q[index];
     endcase
   endfunction
@@ -347,7 +394,7 @@ module mtp_adapt_nmse
     if (!rst_n) begin
       ready_q <= '0;
     end else if (accept) begin
-      ready_q <= Slots'(1) << SlotNoise | Slots'(1) << SlotOne | Slots'(1) << SlotTwo;
+      ready_q <= ConstantSlots;
     end else begin
       if (i2f_out_valid) begin
         ready_q[i2f_dest_q[I2fLatency-1]] <= 1'b1;
@@ -364,6 +411,17 @@ module mtp_adapt_nmse
     end
   end
 
+  // The NMSE is clamped as it is written, because the standard error is formed from the
+  // clamped value. Only a finite negative value becomes +0, so that an infinite noise ratio
+  // still reaches the manager as a non-finite NMSE.
+  logic add_to_nmse;
+  logic add_negative;
+  mtp_fp_t add_written;
+
+  assign add_to_nmse  = add_dest_q[FpAddLatency-1] == SlotNmse;
+  assign add_negative = add_result[FpW-1] && add_result[FpW-2-:8] != '1;
+  assign add_written  = add_to_nmse && add_negative ? '0 : add_result;
+
   always_ff @(posedge clk) begin
     if (i2f_out_valid) begin
       slot_q[i2f_dest_q[I2fLatency-1]] <= i2f_result;
@@ -372,7 +430,7 @@ module mtp_adapt_nmse
       slot_q[mul_dest_q[FpMulLatency-1]] <= mul_result;
     end
     if (add_out_valid) begin
-      slot_q[add_dest_q[FpAddLatency-1]] <= add_result;
+      slot_q[add_dest_q[FpAddLatency-1]] <= add_written;
     end
     if (rsqrt_out_valid) begin
       slot_q[rsqrt_dest_q[FpRsqrtLatency-1]] <= rsqrt_result;
@@ -380,12 +438,6 @@ module mtp_adapt_nmse
   end
 
   // Result
-  mtp_fp_t nmse_raw;
-  logic nmse_finite;
-
-  assign nmse_raw = slot_q[SlotNmse];
-  assign nmse_finite = nmse_raw[FpW-2-:8] != '1;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done <= 1'b0;
@@ -397,9 +449,7 @@ module mtp_adapt_nmse
   always_ff @(posedge clk) begin
     if (finished) begin
       result.aborted <= 1'b0;
-      // Only a finite negative value is clamped to +0, so that an infinite noise
-      // ratio still reaches the manager as a non-finite NMSE.
-      result.nmse <= nmse_raw[FpW-1] && nmse_finite ? '0 : nmse_raw;
+      result.nmse <= slot_q[SlotNmse];
       result.sigma <= slot_q[SlotSigma];
       result.gain.re <= slot_q[SlotGainRe];
       result.gain.im <= slot_q[SlotGainIm];
@@ -424,6 +474,10 @@ module mtp_adapt_nmse
   a_drain_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == StateDrain |-> 32'(drain_q) <= FpRsqrtLatency);
+
+  a_nmse_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finished |-> !slot_q[SlotNmse][FpW-1] || slot_q[SlotNmse][FpW-2-:8] == '1);
 
   a_drain_ends_in_done :
   assert property (@(posedge clk) disable iff (!rst_n)

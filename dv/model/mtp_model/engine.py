@@ -185,7 +185,7 @@ def nmse_task(syu_re, syu_im, suu, syy, count, noise_power):
         rho = abs(fyu) ** 2 / (fyy * fuu) if fyy * fuu else np.nan
         ratio = float(noise_power) * fcount / fyy if fyy else np.inf
         nmse = max(1.0 - rho - ratio, 0.0) if np.isfinite(rho) and np.isfinite(ratio) else np.nan
-        sigma = 2.0 * ratio / np.sqrt(fcount) if fcount else np.inf
+        sigma = np.sqrt(ratio * (ratio + 2.0 * nmse) / fcount) if fcount else np.inf
     return Nmse(gain, rho, ratio, nmse, sigma)
 
 

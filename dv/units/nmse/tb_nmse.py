@@ -225,7 +225,7 @@ async def test_reset_mid_task(dut):
     while not await bench.step():
         waited += 1
     dut.req_valid.value = 0
-    for _ in range(100):
+    for _ in range(200):
         await bench.step()
     assert len(bench.done) == 1, f"{len(bench.done)} done pulses after one accepted request"
     errors = check_result(bench.done[0], req)
