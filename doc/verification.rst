@@ -1571,7 +1571,7 @@ of release 1.0 and with the normalized search of the specification, as two seeds
      - 7.5%, 7.4%
      - 12.0%, 10.6%
      - 5.9%, 5.8%
-   * - sigma of the NMSE task
+   * - sigma of the NMSE task, release 1.1
      - 18.9%, 22.1%
      - 8.9%, 9.8%
      - 3.3%, 3.5%
@@ -1597,10 +1597,82 @@ measured at its chosen phase on the flank (51% to 59% above, on this model's cap
 less than 5%. The design was wrong, and the review cases now place their banks with the NMSE of
 model captures through the alignment model.
 
-What remains is the feedback noise, which the standard error sigma of the NMSE task covers
-(with some margin, because it overstates the noise near the floor), and the window content,
-which falls as 1/sqrt(N) and which sigma does not cover. The judge's scatter term covers it,
-with c = 0.2 for one 2,048-sample capture against the largest measured 15.1%.
+What remains is the feedback noise, which the standard error sigma of the NMSE task covers,
+and the window content, which falls as 1/sqrt(N) and which sigma does not cover. The judge's
+scatter term covers it, with c = 0.2 for one 2,048-sample capture against the largest measured
+15.1%.
+
+Up to release 1.1 the NMSE task's sigma was ``2 r / sqrt(count)``, which overstated the noise
+near the floor by two to three times in variance, so the judge decided far less often than the
+captures allowed. The specification now gives the first-order variance of x,
+``(r^2 + 2 r x) / count`` (see the engine specification, section NMSE task). ``make
+judge-scatter`` also places a bank at 40 units of the old sigma of one 8,192-sample capture and
+compares both forms with the noise scatter measured with the alignment held, as the spread of
+x over the four noise draws of each window. The table gives the relative standard deviation of
+x for the two waveform seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 14 14 14 14
+
+   * - baseline bank
+     - N
+     - x / r
+     - noise scatter
+     - sigma
+     - sigma, release 1.1
+     - noise / sigma^2
+   * - 12 sigma
+     - 2,048
+     - 0.26, 0.22
+     - 10.9%, 13.9%
+     - 11.6%, 13.3%
+     - 18.9%, 22.2%
+     - 0.89, 1.10
+   * - 12 sigma
+     - 8,192
+     - 0.25, 0.23
+     - 5.4%, 6.6%
+     - 5.5%, 5.9%
+     - 9.0%, 9.8%
+     - 0.97, 1.24
+   * - 40 sigma
+     - 2,048
+     - 0.82, 0.76
+     - 4.9%, 5.2%
+     - 4.8%, 5.1%
+     - 5.9%, 6.4%
+     - 1.03, 1.05
+   * - 40 sigma
+     - 8,192
+     - 0.82, 0.78
+     - 2.2%, 2.2%
+     - 2.2%, 2.3%
+     - 2.8%, 2.9%
+     - 0.96, 0.89
+   * - identity
+     - 2,048
+     - 1.47, 1.37
+     - 3.4%, 3.6%
+     - 3.3%, 3.4%
+     - 3.3%, 3.5%
+     - 1.07, 1.11
+   * - identity
+     - 8,192
+     - 1.46, 1.41
+     - 1.5%, 1.6%
+     - 1.5%, 1.6%
+     - 1.5%, 1.6%
+     - 1.02, 1.02
+
+The new sigma matches the measured noise to within the sampling error of 64 windows of three
+degrees of freedom each (about 10% in variance), and the ratio stays near 1 from a quarter of
+r to one and a half r. The old form was 0.34 to 0.45 of the measured variance at 12 sigma and
+0.57 to 0.68 at 40 sigma, and it agreed only at the identity bank, where ``4 r^2`` happens to be
+close to ``r^2 + 2 r x``. The largest ratio, 1.24 (12 sigma, 8,192 samples, second seed), is 2.4
+standard errors of the estimate above 1. The scatter term with c = 0.2 leaves room for such an
+understatement, because the content scatter it covers was at most 7.5% at 8,192 samples against
+the 10% that c gives there.
 
 ``make judge-sweep`` (``dv/model/judge_sweep.py``) runs the model's judge, which is bit-exact
 with the RTL's, on chains of model captures. Each chain forms its baseline and then judges one

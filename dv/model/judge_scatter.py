@@ -39,7 +39,12 @@ LENGTHS = (2048, 8192)
 SEEDS = (72, 172)
 HELD_PHASES = tuple(range(-1, 7))
 EXTRA_DELAY = 0.0
-BANK_LEVELS = {"identity": None, "base": 0.0, "worse_0.5dB": 0.5, "worse_2dB": 2.0, "better_3dB": -3.0}
+BANK_LEVELS = {"identity": None, "base": 0.0, "worse_0.5dB": 0.5, "worse_2dB": 2.0, "better_3dB": -3.0,
+               "base_40sigma": None}
+# Baselines of the noise table, with the bank's level in units of 2 r / sqrt(count) of one
+# 8,192-sample capture at the floor
+NOISE_BANKS = {"identity": "identity", "base": "12 sigma", "base_40sigma": "40 sigma"}
+HIGH_SIGMAS = 40.0
 MEAN_LIMIT = 10**0.1
 VARIANCE_WEIGHT = 10**0.2
 MAX_TRIAL = 8
@@ -132,7 +137,9 @@ def place_banks(seed):
     base_nmse = model_nmse(waveform, blend(adapted, base_weight))[0]
     banks = {}
     for name, level in BANK_LEVELS.items():
-        if level is None:
+        if name == "base_40sigma":
+            weight = weight_for(waveform, adapted, HIGH_SIGMAS * sigma, high=base_weight)
+        elif level is None:
             weight = 0.0
         elif level == 0.0:
             weight = base_weight
@@ -273,18 +280,30 @@ def bank_job(args):
 
 # Statistics
 
+def noise_ratio(rows, noise_power):
+    """r and count of sums rows (..., 5)."""
+    count = rows[..., 4].astype(np.float64)
+    return noise_power * count / rows[..., 3].astype(np.float64), count
+
+
 def nmse_of(rows, noise_power, gain=None):
     """Corrected NMSE and sigma of sums rows (..., 5), in float64 as the model's NMSE task."""
     syu = rows[..., 0].astype(np.float64) + 1j * rows[..., 1].astype(np.float64)
     suu = rows[..., 2].astype(np.float64)
     syy = rows[..., 3].astype(np.float64)
-    count = rows[..., 4].astype(np.float64)
-    ratio = noise_power * count / syy
+    ratio, count = noise_ratio(rows, noise_power)
     if gain is None:
         value = 1.0 - abs(syu) ** 2 / (syy * suu) - ratio
     else:
         value = (syy - 2 * (np.conj(gain) * syu).real + abs(gain) ** 2 * suu) / syy - ratio
-    return np.maximum(value, 0.0), 2.0 * ratio / np.sqrt(count)
+    value = np.maximum(value, 0.0)
+    return value, np.sqrt(ratio * (ratio + 2.0 * value) / count)
+
+
+def release_sigma_of(rows, noise_power):
+    """The NMSE task's sigma of releases 1.0 and 1.1, 2 r / sqrt(count)."""
+    ratio, count = noise_ratio(rows, noise_power)
+    return 2.0 * ratio / np.sqrt(count)
 
 
 def search_view(run, search):
@@ -330,9 +349,15 @@ def summarize(run, noise_power, search):
         "phase held, noise on": part(held_total),
         "noise off, alignment free": part(np.var(x_clean, ddof=1)),
     }
-    counts = held[:, noisy, column, 4].astype(np.float64)
-    ratio = sigma_held * np.sqrt(counts) / 2
+    ratio, counts = noise_ratio(held[:, noisy, column], noise_power)
     noise_model = float(np.mean((ratio**2 + 2 * ratio * x_held) / counts))
+    noise_held = float(np.mean(np.var(x_held, axis=1, ddof=1)))
+    release_sigma = release_sigma_of(held[:, noisy, column], noise_power)
+    noise = dict(ratio=float(ratio.mean()), noise_rsd=float(np.sqrt(noise_held) / x_held.mean()),
+                 sigma_rsd=float(np.sqrt(np.mean(sigma_held**2)) / x_held.mean()),
+                 release_rsd=float(np.sqrt(np.mean(release_sigma**2)) / x_held.mean()),
+                 noise_over_sigma=noise_held / float(np.mean(sigma_held**2)),
+                 noise_over_release=noise_held / float(np.mean(release_sigma**2)))
     excess = max(held_total - float(np.mean(sigma_held**2)), 0.0)
     by_phase = {int(p): dict(captures=int((phases[:, noisy] == p).sum()), mean=float(x[phases[:, noisy] == p].mean()))
                 for p in np.unique(phases[:, noisy])}
@@ -341,7 +366,7 @@ def summarize(run, noise_power, search):
                 reference_phase=reference, parts=parts, by_phase=by_phase, clean_mean_at_phase=at_phase,
                 lags_other=int((lags != LOOP_LAG).sum()), lag_ends_other=int((lag_ends != LOOP_LAG).sum()),
                 excess_rsd_held=float(np.sqrt(excess) / x_held.mean()),
-                noise_against_model=float(np.mean(np.var(x_held, axis=1, ddof=1)) / noise_model),
+                noise_against_model=noise_held / noise_model, noise=noise,
                 excess_rsd_free=float(np.sqrt(max(total - float(np.mean(sigma**2)), 0.0)) / mean))
 
 
@@ -404,14 +429,14 @@ def capture_variance(x, sigma, count, model, c1, length):
 
     model "sigma" keeps the NMSE task's sigma and adds (c1 x)^2 / count. Model "scaled" keeps sigma
     and adds (c1 x)^2 * 2048 / length, so c1 is the relative scatter at 2,048 samples. Model
-    "noise" replaces sigma^2 = 4 r^2 / count by (r^2 + 2 r x) / count, the first-order variance of
-    x from complex Gaussian feedback noise, and adds the content term of "sigma".
+    "noise" forms (r^2 + 2 r x) / count from r, which is what the NMSE task's sigma^2 now is, and
+    adds the content term of "sigma".
     """
     if model == "sigma":
         return sigma**2 + (c1 * x) ** 2 / count
     if model == "scaled":
         return sigma**2 + (c1 * x) ** 2 * 2048 / length
-    ratio = sigma * np.sqrt(count) / 2
+    ratio = np.sqrt(np.maximum(x**2 + sigma**2 * count, 0.0)) - x
     return (ratio**2 + 2 * ratio * x + (c1 * x) ** 2) / count
 
 
@@ -548,6 +573,22 @@ def markdown(summary, seeds):
 
     def row(cells):
         lines.append("| " + " | ".join(str(cell) for cell in cells) + " |")
+
+    lines.append("\n### Sigma of the NMSE task against the feedback noise scatter\n")
+    lines.append("Normalized fine search with the alignment held at the first capture's phase. The noise scatter is "
+                 f"the spread of x over the {DRAWS} noise draws of each window, averaged over the windows, and each "
+                 "figure is a relative standard deviation of x. The release sigma is 2 r / sqrt(count).\n")
+    row(["baseline", "N", "seed", "mean x", "x / r", "noise scatter", "sigma", "release sigma",
+         "noise / sigma^2", "noise / release sigma^2"])
+    row(["---"] * 10)
+    for name, label in NOISE_BANKS.items():
+        for length in LENGTHS:
+            for seed in seeds:
+                c = summary["parts"][f"{seed}/{name}/{length}/normalized"]
+                n = c["noise"]
+                row([label, length, seed, f"{c['mean_held']:.3e}", f"{c['mean_held'] / n['ratio']:.2f}",
+                     f"{100 * n['noise_rsd']:.1f}%", f"{100 * n['sigma_rsd']:.1f}%", f"{100 * n['release_rsd']:.1f}%",
+                     f"{n['noise_over_sigma']:.2f}", f"{n['noise_over_release']:.2f}"])
 
     for search in ("current", "normalized"):
         lines.append(f"\n### Variance parts, {search} fine search\n")
