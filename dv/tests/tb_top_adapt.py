@@ -19,6 +19,8 @@ DRIVE_RMS = 5450.0
 IMPAIRED_CLOCKS = 400_000
 STEP_CLOCKS = 600 - LOOP_DELAY_CLOCKS
 UPDATE_WRITE_OFFSET = 1300
+PROGRESS_JOB_AIM = 12
+PROGRESS_JOB_LIMIT = 16
 
 
 def describe_setup(bench):
@@ -225,6 +227,66 @@ async def robustness_noise_and_impairments(dut):
     expect(worst <= NMSE_STEP_LIMIT_DB, f"an update worsened the true NMSE by {worst:.2f} dB")
     stepped = [e for e in ends if e.startswith("delay_step") and not ("DELAY_STEP" in e or "CONFIDENCE" in e)]
     expect(not stepped, f"a capture with a delay step was not rejected by the alignment: {stepped}")
+    await bench.finish()
+
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def progress_under_noise(dut):
+    """Adaptation from the identity LUT at 30 dB feedback SNR with 2,048-sample captures.
+
+    The ACLR and the true NMSE of the bank on air are taken after every job. The case passes when
+    no committed update is more than 1 dB worse than the bank before it, and it logs how many jobs
+    the ACLR took to reach the target.
+    """
+    bench = AdaptBench(dut, seed=43)
+    log = dut._log.info
+    signal_power = (pa.FEEDBACK_SCALE * DRIVE_RMS / pa.INPUT_SCALE) ** 2
+    bench.loop.set_noise(SNR_DB, signal_power)
+    await bench.start(adapt=False)
+    bench.loop.drive_gain = 0.0
+    await bench.harness.wait_cycles(2048)
+    noise = await measure_noise_power(bench)
+    bench.loop.drive_gain = 1.0
+    expected_noise = 16 * bench.loop.noise_power
+    log("setup: " + describe_setup(bench))
+    log(f"noise power {noise:.1f} per sample on the 16-bit scale (loop setting {expected_noise:.1f})")
+    expect(abs(noise / expected_noise - 1) < 0.2, "the measured noise power is far from the loop's setting")
+    await bench.dfe.write("ADAPT_NOISE_POWER", bits(np.float32(noise)))
+    await bench.write_adapt(0, enable=True)
+    await bench.dfe.commit()
+
+    value, sides, entry = await bench.aclr()
+    _, model, _ = await bench.check_lut_on_air(0, entry, "identity LUT")
+    previous = bench.true_nmse(entry, model)
+    log(f"identity LUT: ACLR {value:.2f} dBc (sides {sides[0]:.2f}, {sides[1]:.2f}), true NMSE {previous:.2f} dB")
+    steps, figures = [], []
+    reached = None
+    for number in range(1, PROGRESS_JOB_LIMIT + 1):
+        result = await bench.job()
+        value, sides, entry = await bench.aclr()
+        _, model, status = await bench.check_lut_on_air(0, entry, f"job {number}")
+        now = bench.true_nmse(entry, model)
+        if result.end == End.UPDATE:
+            steps.append(now - previous)
+        figures.append((result.end.name, round(value, 2)))
+        log(f"job {number}: {result}; ACLR {value:.2f} dBc (sides {sides[0]:.2f}, {sides[1]:.2f}), true NMSE "
+            f"{previous:.2f} -> {now:.2f} dB, bank {status['active_bank']} on air")
+        previous = now
+        if value >= TARGET_ACLR_DB:
+            reached = number
+            break
+
+    counts = await bench.counts()
+    worst = max(steps) if steps else float("nan")
+    log(f"{len(figures)} jobs: {counts}; end and ACLR after each job {figures}; true NMSE change per committed "
+        f"update {[round(s, 2) for s in steps]} dB, worst {worst:.2f} dB")
+    if reached is None:
+        log(f"the ACLR did not reach {TARGET_ACLR_DB} dBc within {PROGRESS_JOB_LIMIT} jobs (aim: {PROGRESS_JOB_AIM})")
+    else:
+        log(f"the ACLR reached {TARGET_ACLR_DB} dBc after job {reached} (aim: within {PROGRESS_JOB_AIM} jobs)")
+    expect(steps, "no update was committed, so the robustness target was not exercised")
+    expect(worst <= NMSE_STEP_LIMIT_DB, f"an update worsened the true NMSE by {worst:.2f} dB")
     await bench.finish()
 
 

@@ -10,6 +10,7 @@ CASES = [
     "no_job_before_request",
     "predistortion_target",
     "robustness_noise_and_impairments",
+    "progress_under_noise",
     "singular_gram_freezes",
     "single_tone_rejected",
     "pa_fault_mid_adaptation",
