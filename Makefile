@@ -128,8 +128,13 @@ regs:
 judge-scatter:
 	$(PYTHON) dv/model/judge_scatter.py --out $(BUILD)/judge_scatter --jobs 3
 
+# JUDGE_SWEEP_ARGS takes further options, for example --reuse --rate-chains 0 to keep the bank
+# placement of an earlier run and leave out the pooled accept rate, or --reuse --rate-only
+JUDGE_SWEEP_ARGS ?=
+
 judge-sweep:
-	$(PYTHON) dv/model/judge_sweep.py --out $(BUILD)/judge_sweep --jobs 3 --export dv/tests/cases/judge_sweep_chains.json
+	$(PYTHON) dv/model/judge_sweep.py --out $(BUILD)/judge_sweep --jobs 3 --export dv/tests/cases/judge_sweep_chains.json \
+	  $(JUDGE_SWEEP_ARGS)
 
 # Deliberate test bug: judge_sweep_chains must fail against a copy of rtl/ with the noise-only
 # judge, and fail on the outcome rule, not only on the reference. A build error is no kill.

@@ -34,8 +34,8 @@ CASES = {"unchanged": 0.0, "worse_0.5dB": 0.5, "worse_1.2dB": 1.2, "worse_1.5dB"
 # chain's captures and the exported chains with them.
 SEED_ORDER = ("unchanged", "worse_0.5dB", "worse_2dB", "better_3dB", "worse_1.2dB", "worse_1.5dB")
 WINDOWS = 128
-# Baseline banks in noise standard errors of an 8,192-sample capture, and the identity bank.
-# The first trial of every chain is judged against a baseline far above the floor.
+# Baseline banks in units of 2 r / sqrt(count) of an 8,192-sample capture, the NMSE task's sigma
+# up to release 1.1, which keeps the banks where the earlier sweeps put them, and the identity bank.
 LEVELS = {"12sigma": 12.0, "40sigma": 40.0, "identity": None}
 # A fresh chain puts its first trial on air as soon as the baseline forms, and a chain whose
 # trials were rolled back has a grown baseline.
@@ -349,6 +349,10 @@ def summary_row(results, value, seeds, level, size, mixed, length, case):
         counts = [run["trial_captures"] for run in chosen]
         row[f"{outcome}_captures"] = (float(np.mean(counts)), max(counts)) if counts else None
     row["jobs"] = float(np.mean([len(run["jobs"]) for run in runs]))
+    decided = [run["trial_captures"] for run in runs if run["outcome"] in ("accept", "rollback")]
+    row["decision_captures"] = float(np.mean(decided)) if decided else None
+    row["early_accept"] = sum(run["outcome"] == "accept" and run["trial_captures"] < coef.MAX_TRIAL
+                              for run in runs) / len(runs)
     row["failed_seeds"] = []
     failures = []
     for seed, run in zip(seeds, runs):
@@ -364,9 +368,9 @@ def table(rows):
     def captures(entry):
         return "-" if entry is None else f"{entry[0]:.1f} ({entry[1]})"
 
-    lines = ["| baseline bank | baseline | captures | N | trial bank | chains | accept | rollback, reject | hold | "
-             "captures to accept | captures to roll back | failed seeds |",
-             "| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |"]
+    lines = ["| baseline bank | baseline | captures | N | trial bank | chains | accept | rollback, reject | "
+             "undecided (hold) | captures to accept | captures to roll back | captures per decision | failed seeds |",
+             "| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |"]
     for row in rows:
         frozen = row["frozen"] + row["undecided"]
         lines.append(
@@ -374,8 +378,33 @@ def table(rows):
             f"{100 * row['accept']:.0f}% | {100 * row['rollback']:.0f}% | {100 * row['hold']:.0f}%"
             + (f" (+{100 * frozen:.0f}% frozen or undecided)" if frozen else "")
             + f" | {captures(row['accept_captures'])} | {captures(row['rollback_captures'])} | "
-            f"{' '.join(str(s) for s in row['failed_seeds']) or '-'} |")
+            + ("-" if row["decision_captures"] is None else f"{row['decision_captures']:.1f}")
+            + f" | {' '.join(str(s) for s in row['failed_seeds']) or '-'} |")
     return "\n".join(lines)
+
+
+# Aims at 2,048 samples with a grown baseline
+AIM_EARLY_ACCEPT = 0.95
+AIM_REJECT = 0.5
+
+
+def aims(rows):
+    """A bank 3 dB better accepted before its eighth capture, and one 2 dB worse rolled back with a reject."""
+    lines = ["| baseline bank | captures | 3 dB better accepted before capture 8 | aim | "
+             "2 dB worse rolled back with a reject | aim |",
+             "| --- | --- | --- | --- | --- | --- |"]
+    missed = 0
+    for level in LEVELS:
+        for mixed in (False, True):
+            picked = {row["case"]: row for row in rows if row["level"] == level and row["size"] == "grown"
+                      and row["mixed"] == mixed and row["length"] == 2048}
+            early = picked["better_3dB"]["early_accept"]
+            reject = picked["worse_2dB"]["rollback"]
+            met = (early >= AIM_EARLY_ACCEPT, reject >= AIM_REJECT)
+            missed += met.count(False)
+            lines.append(f"| {level} | {'mixed' if mixed else 'clean'} | {100 * early:.0f}% | "
+                         f"{'met' if met[0] else 'missed'} | {100 * reject:.0f}% | {'met' if met[1] else 'missed'} |")
+    return "\n".join(lines), missed
 
 
 # Test input for the coefficient manager unit
@@ -543,6 +572,8 @@ def main():
     parser.add_argument("--rate-chains", type=int, default=RATE_CHAINS,
                         help="chains per cell for the accept rate of the worse banks on pooled captures (0 skips it)")
     parser.add_argument("--rate-draws", type=int, default=RATE_DRAWS, help="noise draws per window in each pool")
+    parser.add_argument("--rate-only", action="store_true",
+                        help="only the accept rate on pooled captures, with the placement of an earlier run (--reuse)")
     args = parser.parse_args()
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -562,6 +593,11 @@ def main():
                               for name, bank in placed["banks"].items())
             print(f"waveform {wave}, {level} ({placed['base_sigmas']:.1f} sigma): sigma(8192) {placed['sigma']:.3e}; "
                   f"true NMSE {banks}", flush=True)
+        if args.rate_only:
+            rates, _ = accept_rates(pool, placement, values[0], args.rate_chains, args.rate_draws)
+            print(rates)
+            (out / "rates.md").write_text(rates)
+            return
         # Tasks grouped by bank, so each process builds few chain outputs
         tasks = [(seed, level, case, length, mixed, placement, values)
                  for level in LEVELS for case in CASES for seed in seeds for length in LENGTHS for mixed in (False, True)]
@@ -584,6 +620,10 @@ def main():
         if value == values[0]:
             failed = bool(failures)
         report.append(f"\n### ADAPT_JUDGE_SCATTER = {value:g}: {verdict}\n\n{table(rows)}\n")
+        aim_table, missed = aims(rows)
+        report.append(f"\nAims at 2,048 samples with a grown baseline (3 dB better accepted before its eighth "
+                      f"capture in {100 * AIM_EARLY_ACCEPT:.0f}% of chains, 2 dB worse rolled back with a reject in "
+                      f"{100 * AIM_REJECT:.0f}%): {missed} missed\n\n{aim_table}\n")
         if failures:
             report.append("Failures:\n\n" + "\n".join(f"- {line}" for line in failures) + "\n")
     text = "".join(report) + rates
