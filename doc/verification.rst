@@ -1389,6 +1389,9 @@ case                                      what it checks
                                           transmit signal, then saturated, sparsely and fully dropped,
                                           delay-stepped and misaligned captures among clean ones, and no
                                           committed update worsening the true NMSE by more than 1 dB
+``progress_under_noise``                  30 dB feedback SNR and 2,048-sample captures from the identity
+                                          LUT, the ACLR and the true NMSE after every job, no committed
+                                          update worse by more than 1 dB, and the jobs to reach 45 dBc
 ``singular_gram_freezes``                 silence after an update: three rejects, FREEZE, last good bank
 ``single_tone_rejected``                  a single tone is rejected three times and freezes the chain
 ``pa_fault_mid_adaptation``               PA fault pin during a trial's job: abort, no reject, rollback
@@ -1419,15 +1422,15 @@ trial before it, accepted it and wrote the next update, so three updates took fo
 ==================  ============  ===============  =====================
 state               ACLR, dBc     ADAPT_CYCLES     job end
 ==================  ============  ===============  =====================
-identity LUT        33.87         66,267           EndMeasure
-after update 1      43.66         76,509           EndUpdate
-after update 2      48.67         76,509           EndUpdate
-after update 3      50.49         76,509           EndUpdate
+identity LUT        33.87         66,323           EndMeasure
+after update 1      43.66         76,565           EndUpdate
+after update 2      48.67         76,565           EndUpdate
+after update 3      50.49         76,565           EndUpdate
 ==================  ============  ===============  =====================
 
 The requirement is at least 45 dBc within three cycles. The ACLR is that of the worse side (the
 100 MHz carrier against its lower adjacent band). ADAPT_CYCLES counts from the capture start to
-the end of the job, so a job with a Gram and a solve of 8 coefficients takes 76,509 clocks,
+the end of the job, so a job with a Gram and a solve of 8 coefficients takes 76,565 clocks,
 of which the alignment with R = 512 is about 65,000. The judge needed no more captures per
 cycle than in release 1.0, one job for each of the three cycles after the measuring job, and
 the test asserts exactly that sequence of ends. We think each update
@@ -1443,35 +1446,62 @@ job's end and the CH_ADAPT_BASELINE value bit for bit.
 
 In ``robustness_noise_and_impairments`` the noise capture measured 122,529 per sample on the
 16-bit scale against the loop's 118,810, and that value went into ADAPT_NOISE_POWER. The twelve
-jobs ended as below, with six updates.
+jobs ended as below, with six updates, on the tree with the standard error of the engine
+specification's current NMSE task.
 
 ===  ==============  ==========================  ===============================
 job  impairment      end                         change of the true NMSE, dB
 ===  ==============  ==========================  ===============================
 1    none            EndMeasure
 2    none            EndUpdate                   -10.35
-3    saturated       EndUpdate                   -5.77
-4    sparse drops    EndHold
+3    saturated       EndUpdate                   -5.76 (-38.69 to -44.45)
+4    sparse drops    EndUpdate                   -1.32 (-44.45 to -45.77)
 5    delay step      EndReject, CauseDelayStep
-6    none            EndUpdate                   -5.91
+6    none            EndUpdate                   -1.71 (-44.68 to -46.39)
 7    700 samples     EndReject, CauseConfidence
-8    saturated       EndUpdate                   -4.88 (-38.45 to -43.33)
+8    saturated       EndUpdate                   -0.46 (-45.61 to -46.07)
 9    dropped         EndHold
-10   sparse drops    EndUpdate                   -0.11 (-44.50 to -44.61)
+10   sparse drops    EndHold
 11   delay step      EndReject, CauseDelayStep
-12   none            EndUpdate                   -1.83 (-43.32 to -45.15)
+12   none            EndUpdate                   -1.35 (-43.87 to -45.22)
 ===  ==============  ==========================  ===============================
 
-Every committed update improved the true NMSE, the least by 0.11 dB (job 10), against the limit
-of a worsening of at most 1 dB (release 1.0: 0.34 dB worse at job 8). The starting figure of a
-step is measured again after any job that ended without an update, which is why it can differ
-from the end of the step before. The captures with sparse drops passed screening and read a
-corrected NMSE of 0 (job 4) and 1.5e-6 (job 9), and the accept of job 10 was decided on such
-readings, whose variance is the noise term alone. That update was harmless, but the judge
-learned nothing about the bank from those readings (see the known issues). The drop of job 9
-starts at a random clock up to 2,000 clocks after the request and can miss most of the window,
-so this run does not show a fully dropped capture being rejected. Both delay steps were
-rejected by the alignment.
+Every committed update improved the true NMSE, the least by 0.46 dB (job 8), against the limit
+of a worsening of at most 1 dB (release 1.0: 0.34 dB worse at job 8, release 1.1: 0.11 dB
+better at job 10). The starting figure of a step is measured again after any job that ended
+without an update, which is why it can differ from the end of the step before. From job 4 on
+the bank sat near -45 dB, about 3% of the noise ratio r, and the corrected NMSE read 0 in jobs
+4, 6 and 9 (sparse drops, a clean capture and a dropped one) and 1.1e-5 to 1.8e-5 in the
+others, so readings of 0 come from a bank near the noise floor here. Such a reading still carries the variance
+``r^2 / count``. The drop of job 9 starts at a random clock up to 2,000 clocks after the request
+and can miss most of the window, so this run does not show a fully dropped capture being
+rejected. Both delay steps were rejected by the alignment.
+
+``progress_under_noise`` shows how fast a chain adapts when its feedback is noisy. It measures
+ADAPT_NOISE_POWER as the robustness case does (121,134 per sample against the loop's 118,810)
+and runs jobs until the ACLR after a job reaches 45 dBc, for at most 16 jobs, with the ACLR taken
+as in ``predistortion_target``. The aim is 45 dBc within twelve jobs. It was reached after job 7.
+
+===  ============  ===========  ===============================
+job  end           ACLR, dBc    change of the true NMSE, dB
+===  ============  ===========  ===============================
+0    identity LUT  33.78        (-28.27)
+1    EndMeasure    33.72
+2    EndMeasure    33.94
+3    EndMeasure    33.52
+4    EndMeasure    33.94
+5    EndMeasure    33.90
+6    EndUpdate     43.68        -10.14 (-28.55 to -38.69)
+7    EndUpdate     48.77        -5.48 (-38.69 to -44.17)
+===  ============  ===========  ===============================
+
+Forming the baseline took five jobs. The identity bank read 1.543e-3, 1.022e-3, 1.531e-3,
+1.208e-3, 1.551e-3 and 1.454e-3, and each reading further than 1 dB from the one before it
+replaced it, because a baseline forms only from two readings within 1 dB of each other. The
+first trial was accepted at its first capture. The case stops at the target, so it checks two
+committed updates, both better. The robustness case, run on the same tree, ended with six
+updates, the least of them 0.46 dB better, and it no longer holds on sparse drops before its
+first decided trial (the known issue of readings of 0 still applies to its jobs 4 and 6).
 
 In ``four_chains_round_robin_under_export`` the four chains ended their jobs in the order
 0, 1, 2, 3, 0 while 220 exports of the held slot ran back to back, and every export was equal to
