@@ -1714,68 +1714,80 @@ saturated samples, marked and passed by raised screening limits, and one capture
 a delay step that alignment rejects), and the baseline has the two captures of a new chain or
 has grown to eight. That is 144 cells of 32 seeds. A cell passes when no bank 1.2, 1.5 or
 2 dB worse is accepted, no unchanged or better bank is rolled back with a reject, and no chain freezes or
-fails to reach its trial. With c = 0.2 every cell passes. The 1.2 dB worse bank was accepted in none of its 768 chains
-and always held to its eighth capture, and the 1.5 dB worse bank was accepted in none and
-rolled back with a reject in 7 cells (1 to 6 of 32). A selection of the rates (accepted,
-rolled back with a reject, held and rolled back without one at the eighth capture):
+fails to reach its trial. With c = 0.2 and the standard error of the current NMSE task every cell passes
+(``make judge-sweep``). Over the 768 chains of each trial bank, the 1.2 dB worse bank was
+accepted in none and rolled back with a reject in one, the 1.5 dB worse bank was accepted in
+none and rolled back with a reject in 27 (9 cells, up to 6 of 32), the 2 dB worse bank was
+rolled back with a reject in 308, the 3 dB better bank was accepted in 757, and no unchanged or
+better bank was rolled back with a reject. A selection of the rates (accepted, rolled back with a
+reject, undecided at the eighth capture) follows, with the mean trial captures of the decided
+chains in parentheses.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 14 14 14
+   :widths: 28 18 18 18 18
 
    * - baseline, captures
-     - unchanged, 2,048
-     - unchanged, 8,192
      - 2 dB worse, 2,048
+     - 3 dB better, 2,048
      - 2 dB worse, 8,192
      - 3 dB better, 8,192
    * - 12 sigma, two, clean
-     - 0, 0, 100%
-     - 0, 0, 100%
-     - 0, 0, 100%
-     - 0, 22, 78%
-     - 100, 0, 0%
+     - 0, 6, 94% (6.5)
+     - 75, 0, 25% (1.8)
+     - 0, 34, 66% (3.6)
+     - 100, 0, 0% (1.0)
    * - 12 sigma, eight, clean
-     - 3, 0, 97%
-     - 84, 0, 16%
-     - 0, 0, 100%
-     - 0, 81, 19%
-     - 100, 0, 0%
+     - 0, 3, 97% (8.0)
+     - 100, 0, 0% (1.2)
+     - 0, 91, 9% (4.2)
+     - 100, 0, 0% (1.0)
    * - 12 sigma, eight, mixed
-     - 3, 0, 97%
-     - 72, 0, 28%
-     - 0, 3, 97%
-     - 0, 88, 12%
-     - 100, 0, 0%
+     - 0, 3, 97% (2.0)
+     - 100, 0, 0% (1.1)
+     - 0, 91, 9% (3.6)
+     - 100, 0, 0% (1.0)
+   * - 40 sigma, eight, clean
+     - 0, 12, 88% (7.2)
+     - 100, 0, 0% (1.0)
+     - 0, 97, 3% (3.5)
+     - 100, 0, 0% (1.0)
    * - identity, two, clean
-     - 0, 0, 100%
-     - 22, 0, 78%
-     - 0, 6, 94%
-     - 0, 47, 53%
-     - 100, 0, 0%
+     - 0, 6, 94% (5.0)
+     - 100, 0, 0% (1.1)
+     - 0, 47, 53% (4.4)
+     - 100, 0, 0% (1.0)
    * - identity, eight, clean
-     - 6, 0, 94%
-     - 100, 0, 0%
-     - 0, 9, 91%
-     - 0, 100, 0%
-     - 100, 0, 0%
+     - 0, 9, 91% (7.3)
+     - 100, 0, 0% (1.0)
+     - 0, 100, 0% (3.2)
+     - 100, 0, 0% (1.0)
 
-The judge is safe everywhere and decisive only with 8,192-sample captures and a grown
-baseline. With 2,048 samples nearly every trial near its baseline is held to its eighth
-capture. The full tables are printed by the target. With c = 0, the noise-only judge of
-release 1.0 applied to the same captures, 63 cells fail, and it accepts a bank 1.2 or 1.5 dB
-worse in 79 chains. Among the original cells 34 fail: in the identity cells with a new
-baseline, 2,048 samples and mixed captures it rolled back an unchanged bank with a reject
-(1 of 32 chains) and accepted the 2 dB worse bank (2 of 32), and in 390 chains with a grown
-baseline far above the floor its check of the growing baseline cleared the baseline again and
-again, so the trial was never judged. At 12 sigma it passes, because the NMSE task's sigma
-happens to cover the content scatter there.
+With a grown baseline the judge now accepts a bank 3 dB better at its first or second
+2,048-sample capture in every chain, which meets the aim of at least 95% of chains before the
+eighth capture, clean and mixed, at every baseline level. The aim of rolling back a bank 2 dB
+worse with a reject in at least half of those chains is missed: 3% (12 sigma), 12% (40 sigma)
+and 6% to 9% (identity). At 2,048 samples the content scatter term alone (c = 0.2, 20% per
+capture) is larger than the distance between such a trial and the 1 dB limit allows, so the
+trial is rolled back without a reject at its eighth capture. At 8,192 samples it is rolled back
+with a reject in 91% to 100% of chains with a grown baseline. With release 1.1's sigma, the
+3 dB better bank at 2,048 samples was held to its eighth capture in nearly every chain near the
+floor.
+
+The full tables are printed by the target. With c = 0, the noise-only judge of release 1.0
+applied to the same captures with the new sigma, 74 cells fail: it accepts a bank 1.2, 1.5 or
+2 dB worse in 107 chains (104 of them 1.2 or 1.5 dB worse), rolls back an unchanged or better
+bank with a reject in one, and in 768 chains with a grown baseline its check of the growing
+baseline cleared the baseline again and again, so the trial was never judged.
 
 The target also measures the accept rate of the worse banks on pooled model captures. Each
 chain draws distinct windows, and one of eight noise draws per window, from pools of 128 clean
-windows per bank. In 10,000 chains of each of the 12 clean cells no bank 1.2, 1.5 or 2 dB worse
-was accepted, a one-sided 95% bound of 2.5e-5 over the 120,000 chains of a bank. The pools are
-small and clean, so this bounds the rule on these captures only.
+windows per bank. With release 1.1's sigma, no bank 1.2, 1.5 or 2 dB worse was accepted in
+10,000 chains of each of the 12 clean cells, a one-sided 95% bound of 2.5e-5 over the 120,000
+chains of a bank. That run has not been repeated with the current sigma, which is smaller near
+the floor, so the bound does not hold for the current rule until it is
+(``make judge-sweep JUDGE_SWEEP_ARGS="--reuse --rate-only"``). The pools are small and clean,
+so such a bound covers the rule on these captures only.
 
 The sweep exports a fixed subset (two seeds of every original cell and the seeds on which
 c = 0 fails, 257 chains, and at most one chain per new cell on which c = 0 fails, 29 chains,

@@ -118,8 +118,9 @@ both sets are precise enough for it, which at 30 dB feedback SNR needs 8,192-sam
 and a baseline of several captures. Otherwise such a bank is rolled back without a reject at
 its eighth capture. Both outcomes keep the worse bank from becoming the last good one, but a
 chain whose updates are all rolled back that way holds rather than freezes, because only a
-decided rollback counts as a reject. The judge sweep of the verification document gives the
-rates and the captures that each decision took.
+decided rollback counts as a reject. A bank 3 dB better is accepted within two captures of
+either length once the baseline has grown. The judge sweep of the verification document gives
+the rates and the captures that each decision took.
 
 Rollback, rejects and freeze
 ----------------------------
