@@ -1863,12 +1863,20 @@ both were undecided at their eighth capture. ``worse_bank_dropped_samples_seed_9
 least 40 dropped samples that passed screening in every trial capture.
 ``hold_released_by_job_and_commit_seed_96`` (a holding chain skipped by its timer, then
 released by a software job and by a carrier-gain commit, and kept by a commit of its interval
-alone) is listed below. The two review cases do not log the baseline's mean, so their last
-column is empty.
+alone) passed, with its chain held after 64 jobs. The two review cases do not log the
+baseline's mean, so their last column is empty.
 
 ``unchanged_bank_until_hold_seed_92`` goes on after the first trial. Each undecided trial
-lets the next job add one capture to the baseline, so the baseline grew from two captures to
-eight over seven trials of the unchanged bank, none rejected, and the chain held after 64 jobs.
+lets the next job add one capture to the baseline, and the chain should hold once the baseline
+has eight captures. In release 1.1 it held after 64 jobs. With the current sigma it fails and
+is kept as an expected failure (see the known issues). The baseline grew to eight over seven
+undecided trials, none rejected, and then the eighth trial of the unchanged bank was accepted at
+its second capture (mean 2.33e-4 against a baseline near 2.9e-4), which is a legal outcome for
+a bank within 1 dB. The accepted trial's two captures became the baseline, growth started
+again, and the case stopped at its bound of 72 jobs with a baseline of three. The judge sweep
+accepts the unchanged bank against a grown 2,048-sample baseline in 6% to 22% of chains, so a
+hold of an unchanged bank at this length is no longer a dependable outcome, and the case needs
+a bank the judge cannot decide (near 1 dB worse) or a bound counted from the last accept.
 
 With 2,048-sample captures and a baseline of two captures, the 3 dB better bank was accepted
 at its first and third capture, and every other trial ended undecided, because the two
