@@ -16,8 +16,8 @@ LONG_CAP_LEN = 2
 # then measures again, so forming the baseline can take more than the review cases' four jobs.
 BASELINE_JOBS = 8
 
-# An unchanged bank grows the baseline by one capture per undecided trial of nine jobs, so from
-# two captures to eight it takes seven trials (64 jobs in the model)
+# An undecided trial of nine jobs grows the baseline by one capture, so from two captures to
+# eight it takes seven trials (64 jobs in the model)
 HOLD_JOBS = 72
 
 # Banks under trial against the bank on air, in dB of NMSE
@@ -27,6 +27,12 @@ JUST_WORSE_DB = 1.5
 WORSE_DB = 2.0
 BETTER_DB = -3.0
 MUCH_WORSE_DB = 4.0
+
+# The hold cases put a bank at the 1 dB limit under trial. Its trial mean sits on the limit, so
+# the judge can accept or reject it only on a 3-sigma excursion, and every trial stays undecided.
+# An unchanged bank is no longer fit for them, because the judge may accept it against a grown
+# baseline, which starts the baseline again.
+LIMIT_DB = 1.0
 
 # Sparse drops on the trial captures: one feedback clock in DROP_PERIOD, so an 8,192-sample
 # capture carries at most 32 dropped clocks (64 samples) and passes a drop limit of 64.
@@ -103,28 +109,6 @@ async def unchanged_bank_seed_81(dut):
 @cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def unchanged_bank_seed_82(dut):
     await never_rejected(dut, 82, UNCHANGED_DB)
-
-
-@cocotb.test(timeout_time=8000, timeout_unit="ms")
-async def unchanged_bank_until_hold_seed_92(dut):
-    """R2-2: trials of an unchanged bank are never rejected, and the chain holds once its baseline is full."""
-    log = dut._log.info
-    bench, probe, replay, noise, number = await noisy_trial(dut, 92, UNCHANGED_DB, SHORT_CAP_LEN, BASELINE_JOBS)
-    trials = 1
-    while not replay.state.hold:
-        expect(number < HOLD_JOBS, f"the chain did not hold within {HOLD_JOBS} jobs")
-        number += 1
-        had_trial = replay.state.trial is not None
-        result, _ = await judged_job(bench, probe, replay, noise, f"job {number}", log)
-        expect(result.end != End.REJECT, f"job {number}: the unchanged bank was rejected: {result}")
-        trials += int(not had_trial and replay.state.trial is not None)
-        baseline = replay.state.baseline
-        log(f"job {number}: baseline of {baseline.count if baseline is not None else 0}")
-    status, counts = await check_chain_state(bench, replay, "after the hold")
-    log(f"held after {number} jobs and {trials} trials; status {status}; counts {counts}")
-    expect(status["hold"] == 1 and status["frozen"] == 0 and counts["rejects"] == 0,
-           f"the chain ended with status {status} and counts {counts}")
-    await bench.finish()
 
 
 # Bank 0.5 dB worse
@@ -217,6 +201,36 @@ async def worse_bank_dropped_samples_seed_95(dut):
     await never_accepted(dut, 95, WORSE_DB, LONG_CAP_LEN, impair=sparse_drops)
 
 
+# Bank at the limit until the hold
+
+def check_undecided(result, had_trial, label):
+    """A trial of the bank at the limit is neither rejected nor accepted."""
+    expect(result.end != End.REJECT, f"{label}: the bank at the limit was rejected: {result}")
+    expect(not (had_trial and result.end == End.UPDATE), f"{label}: the bank at the limit was accepted: {result}")
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def unchanged_bank_until_hold_seed_92(dut):
+    """R2-2: trials of a bank at the 1 dB limit stay undecided, and the chain holds once its baseline is full."""
+    log = dut._log.info
+    bench, probe, replay, noise, number = await noisy_trial(dut, 92, LIMIT_DB, SHORT_CAP_LEN, BASELINE_JOBS)
+    trials = 1
+    while not replay.state.hold:
+        expect(number < HOLD_JOBS, f"the chain did not hold within {HOLD_JOBS} jobs")
+        number += 1
+        had_trial = replay.state.trial is not None
+        result, _ = await judged_job(bench, probe, replay, noise, f"job {number}", log)
+        check_undecided(result, had_trial, f"job {number}")
+        trials += int(not had_trial and replay.state.trial is not None)
+        baseline = replay.state.baseline
+        log(f"job {number}: baseline of {baseline.count if baseline is not None else 0}")
+    status, counts = await check_chain_state(bench, replay, "after the hold")
+    log(f"held after {number} jobs and {trials} trials; status {status}; counts {counts}")
+    expect(status["hold"] == 1 and status["frozen"] == 0 and counts["rejects"] == 0,
+           f"the chain ended with status {status} and counts {counts}")
+    await bench.finish()
+
+
 # Hold release
 
 async def set_interval(bench, interval):
@@ -250,8 +264,9 @@ async def jobs_until_hold(bench, probe, replay, noise, number, log, arm=False):
             await set_interval(bench, SKIP_INTERVAL)
             armed = True
         number += 1
+        had_trial = state.trial is not None
         result, _ = await judged_job(bench, probe, replay, noise, f"job {number}", log)
-        expect(result.end != End.REJECT, f"job {number}: the unchanged bank was rejected: {result}")
+        check_undecided(result, had_trial, f"job {number}")
         if armed and not replay.state.hold:
             await set_interval(bench, case.INTERVAL_NEVER)
             armed = False
@@ -262,7 +277,7 @@ async def jobs_until_hold(bench, probe, replay, noise, number, log, arm=False):
 async def hold_released_by_job_and_commit_seed_96(dut):
     """J-5: a chain that holds is skipped by its timer, and a software job or a transmit commit releases it."""
     log = dut._log.info
-    bench, probe, replay, noise, number = await noisy_trial(dut, 96, UNCHANGED_DB, SHORT_CAP_LEN, BASELINE_JOBS)
+    bench, probe, replay, noise, number = await noisy_trial(dut, 96, LIMIT_DB, SHORT_CAP_LEN, BASELINE_JOBS)
     number, armed = await jobs_until_hold(bench, probe, replay, noise, number, log, arm=True)
     status, counts = await check_chain_state(bench, replay, "at the first hold")
     log(f"held after {number} jobs; status {status}; counts {counts}")

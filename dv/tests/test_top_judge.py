@@ -25,12 +25,7 @@ CASES = [
 ]
 
 # Known issues, each with its reason; these run on their own and are expected to fail
-KNOWN = {
-    "unchanged_bank_until_hold_seed_92": (
-        "The judge now accepts a trial of the unchanged bank against a grown 2,048-sample baseline in about one "
-        "chain in five, and an accept starts the baseline again from the trial's captures, so this seed's chain "
-        "does not hold within the case's 72 jobs (known issues, judge cases at the top level)"),
-}
+KNOWN = {}
 
 BUILD = "top_adapt"
 
