@@ -112,7 +112,7 @@ Unit tests
        every step, a commit change at acceptance, import and readback, reset in a job, random
        jobs, a PA fault that clears a hold, a transmit change, PA fault or enable toggle
        before the take, flagged by the scheduler (RV-4), the clear of both chains of a pair at
-       an accepted mode change (``mode_change_clear``), and ``judge_sweep_chains``: the 286 chains of the judge sweep's CI subset, every
+       an accepted mode change (``mode_change_clear``), and ``judge_sweep_chains``: the 290 chains of the judge sweep's CI subset, every
        end against the unit's reference and the outcome rule applied to what the unit did;
        ``test_coef_judge_constants``: the 1 dB and 2 dB boundaries and the capture-length
        scale against a judge written from the specification, failed by a one-ulp change of
@@ -203,7 +203,9 @@ Top-level tests
        three rejects (DR-6), PA fault during a trial (DR-1), flatline and saturation, carrier
        gain commit with a trial on air (DR-4), gain commit during correlation (R2-6),
        adaptation off in the update step (R2-4), over-power and three failed captures during a
-       trial (DR-1), reset in a job with an access in the first cycle after reset
+       trial (DR-1), reset in a job with an access in the first cycle after reset; adaptation
+       from the identity LUT at 30 dB feedback SNR with 2,048-sample captures, the ACLR after
+       every job and every committed update held to the robustness target
    * - ``dv/tests/test_top_align.py``
      - an alignment job on the one-chain build beside full-load writers and export: no sample
        lost, export share per window, alignment registers equal to the model
@@ -264,10 +266,11 @@ Top-level tests
        bank, banks 0.5, 1.5, 2 and 4 dB worse (2 dB also with sparse dropped samples) and a
        bank 3 dB better, at 2,048 and 8,192 samples, every job's alignment, NMSE and end
        against the models; unchanged, slightly worse and better banks never rejected and no
-       freeze, worse banks never accepted and never the last good bank; an unchanged bank
-       judged over seven trials until the baseline holds eight captures and the chain holds;
-       a holding chain released by a software job and by a carrier-gain commit, and kept by
-       a commit of its interval alone
+       freeze, worse banks never accepted and never the last good bank; a bank at the 1 dB
+       limit judged over seven undecided trials, none accepted or rejected, until the baseline
+       holds eight captures and the chain holds within 72 jobs (R2-2); with the same bank, a
+       holding chain released by a software job and by a carrier-gain commit, and kept by a
+       commit of its interval alone
    * - ``dv/model/test_coef_model.py``, ``dv/model/test_pa_model.py``,
        ``dv/model/test_sched_model.py``
      - the coefficient manager model (single-precision rounding, conversion, judging, freeze),
