@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := mtp_dfe mtp_dfe_1ch mtp_dfe_2ch
 
-.PHONY: all lint test coverage formal mutants elab timing synth pnr pnr-report pnr-synth-report gl gl-netlist gl-sim gl-reset tables regs judge-scatter judge-sweep judge-sweep-bug clean
+.PHONY: all lint test coverage formal mutants elab timing synth pnr pnr-report pnr-synth-report gl gl-netlist gl-sim gl-reset tables regs judge-scatter judge-sweep judge-sweep-bug judge-limit-variance clean
 
 all: lint test elab
 
@@ -135,6 +135,14 @@ JUDGE_SWEEP_ARGS ?=
 judge-sweep:
 	$(PYTHON) dv/model/judge_sweep.py --out $(BUILD)/judge_sweep --jobs 3 --export dv/tests/cases/judge_sweep_chains.json \
 	  $(JUDGE_SWEEP_ARGS)
+
+# Needs the bank placement of an earlier make judge-sweep. JUDGE_LIMIT_ARGS takes further
+# options, for example --seeds 16
+JUDGE_LIMIT_ARGS ?=
+
+judge-limit-variance:
+	$(PYTHON) dv/model/judge_limit_variance.py --placement $(BUILD)/judge_sweep/placement.npy \
+	  --out $(BUILD)/judge_limit_variance --jobs 3 $(JUDGE_LIMIT_ARGS)
 
 # Deliberate test bug: judge_sweep_chains must fail against a copy of rtl/ with the noise-only
 # judge, and fail on the outcome rule, not only on the reference. A build error is no kill.
