@@ -1481,6 +1481,8 @@ rejected. Both delay steps were rejected by the alignment.
 ADAPT_NOISE_POWER as the robustness case does (121,134 per sample against the loop's 118,810)
 and runs jobs until the ACLR after a job reaches 45 dBc, for at most 16 jobs, with the ACLR taken
 as in ``predistortion_target``. The aim is 45 dBc within twelve jobs. It was reached after job 7.
+This case and the robustness figures above were measured before the transmit path of the
+400 MHz mode was merged and were not run again after it.
 
 ===  ============  ===========  ===============================
 job  end           ACLR, dBc    change of the true NMSE, dB
@@ -1772,7 +1774,56 @@ capture) is larger than the distance between such a trial and the 1 dB limit all
 trial is rolled back without a reject at its eighth capture. At 8,192 samples it is rolled back
 with a reject in 91% to 100% of chains with a grown baseline. With release 1.1's sigma, the
 3 dB better bank at 2,048 samples was held to its eighth capture in nearly every chain near the
-floor.
+floor. The known issues give the variance budget of the reject test. In short, with eight
+captures on each side the 2 dB worse trial lies only 2.1 to 2.3 standard deviations above the
+limit, the scatter term makes up 83% to 98% of the variance, and without any noise the
+distance would still be 2.28.
+
+A second attempt took the trial's scatter term at the limit, ``(c * lim)^2 * s / k``, in the
+reject test instead of the sum of the terms at each capture's own x, with the noise terms and
+the accept test unchanged. ``make judge-limit-variance`` (``dv/model/judge_limit_variance.py``)
+runs both judges on the same captures of the sweep's 2,048-sample cells of the unchanged and
+2 dB worse banks.
+
+The figures below were measured with ``JUDGE_LIMIT_ARGS="--seeds 16"``, the first 16
+seeds of each cell, because the run had to share the machine. They give the share of chains
+rolled back with a reject with a grown baseline, for the judge of the specification and for
+the attempt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - baseline, captures
+     - 2 dB worse, specification
+     - 2 dB worse, scatter at the limit
+   * - 12 sigma, clean
+     - 6%
+     - 25%
+   * - 12 sigma, mixed
+     - 0%
+     - 25%
+   * - 40 sigma, clean
+     - 19%
+     - 50%
+   * - 40 sigma, mixed
+     - 19%
+     - 38%
+   * - identity, clean
+     - 19%
+     - 56%
+   * - identity, mixed
+     - 6%
+     - 19%
+
+The attempt raised the rate in every cell but reached half of the chains in only two of six,
+so the aim is still missed. With a baseline of two captures it rolled back 6% to 19% against
+0% to 6%. The unchanged bank gave the same outcomes under both judges, accepted in 12% to 25%
+of chains with a grown baseline and never rolled back. The attempt is not in the specification
+or the RTL, and its safety was not run in the other cells of the sweep. It fell short because it
+removes only the trial's share of the excess variance, while the baseline's scatter term still
+counts with a weight of 1.585 and the trial's own term at the limit is still 63% of what it was
+at 2 dB.
 
 The full tables are printed by the target. With c = 0, the noise-only judge of release 1.0
 applied to the same captures with the new sigma, 74 cells fail: it accepts a bank 1.2, 1.5 or
@@ -1830,6 +1881,8 @@ trial bank                                  rule
 unchanged, 0.5 dB worse, 3 dB better        never rejected, and the chain never freezes
 1.5, 2 or 4 dB worse                        rejected or rolled back undecided, never accepted, and
                                             never the last good bank
+1 dB worse, at the limit (the hold cases)   neither accepted nor rejected, the chain holds within 72
+                                            jobs, and it never freezes
 ==========================================  ===========================================================
 
 The outcomes below were measured by these cases, which ``make test`` runs, with one seed each.
@@ -1857,26 +1910,46 @@ case                                       samples  trial     jobs  outcome     
 ``worse_bank_dropped_samples_seed_95``     8,192    +2 dB     10    undecided at capture 8      +1.85 dB
 =========================================  =======  ========  ====  ==========================  ========
 
-These outcomes were measured on the tree with the standard error of the current NMSE task.
-Only the two cases of the 3 dB better bank at 2,048 samples changed from release 1.1, where
-both were undecided at their eighth capture. ``worse_bank_dropped_samples_seed_95`` had at
-least 40 dropped samples that passed screening in every trial capture.
-``hold_released_by_job_and_commit_seed_96`` (a holding chain skipped by its timer, then
-released by a software job and by a carrier-gain commit, and kept by a commit of its interval
-alone) passed, with its chain held after 64 jobs. The two review cases do not log the
-baseline's mean, so their last column is empty.
+These outcomes were measured with the standard error of the current NMSE task, before the
+transmit path of the 400 MHz mode was merged. After that merge only
+``unchanged_bank_seed_82`` and ``just_worse_bank_long_captures_seed_94`` were run again, with
+the same outcomes, jobs and means, because the machine was shared. Only the two cases of the
+3 dB better bank at 2,048 samples changed from release 1.1, where both were undecided at their
+eighth capture. ``worse_bank_dropped_samples_seed_95`` had at least 40 dropped samples that
+passed screening in every trial capture. The two review cases do not log the baseline's mean,
+so their last column is empty.
 
 ``unchanged_bank_until_hold_seed_92`` goes on after the first trial. Each undecided trial
-lets the next job add one capture to the baseline, and the chain should hold once the baseline
-has eight captures. In release 1.1 it held after 64 jobs. With the current sigma it fails and
-is kept as an expected failure (see the known issues). The baseline grew to eight over seven
-undecided trials, none rejected, and then the eighth trial of the unchanged bank was accepted at
-its second capture (mean 2.33e-4 against a baseline near 2.9e-4), which is a legal outcome for
-a bank within 1 dB. The accepted trial's two captures became the baseline, growth started
-again, and the case stopped at its bound of 72 jobs with a baseline of three. The judge sweep
-accepts the unchanged bank against a grown 2,048-sample baseline in 6% to 22% of chains, so a
-hold of an unchanged bank at this length is no longer a dependable outcome, and the case needs
-a bank the judge cannot decide (near 1 dB worse) or a bound counted from the last accept.
+lets the next job add one capture to the baseline, and the chain must hold once the baseline
+has eight captures (review case R2-2). Up to release 1.1 this case put the unchanged bank under
+trial. With the current sigma the judge accepts that bank against a grown 2,048-sample baseline
+in about one chain in five (22% clean and 19% mixed at the 12 sigma bank, 6% to 19% at the
+other levels, ``make judge-sweep``). That accept is legal, since it only shows the trial within
+1 dB, but it starts the baseline again from the trial's captures. In this seed's first run with
+the current sigma the eighth trial was accepted at its second capture, and the case stopped at
+its bound of 72 jobs with a baseline of three. The hold rule is about trials that the judge
+cannot decide, so the case's stimulus was changed: it now puts a bank 1 dB worse, at the limit,
+under trial, with the same seed. The trial mean of such a bank sits on the limit, so an accept
+or a reject needs a 3-sigma excursion of the mean. The sweep has no cell at 1 dB, but the cells
+on either side bracket it: at 2,048 samples the 1.2 dB bank was neither accepted nor rejected in
+any of its 384 chains, and the 0.5 dB bank was accepted in at most 6% of chains with a grown
+baseline and never rejected. The case keeps its checks (no reject, no freeze, the hold within
+72 jobs, CH_ADAPT_STATUS and the reject count against the model) and now also fails on an
+accept. ``hold_released_by_job_and_commit_seed_96`` also reached its holds with the unchanged
+bank only because none of its trials happened to be accepted, so it uses the same bank and
+checks.
+
+With the bank at the limit (+1.00 dB as placed), ``unchanged_bank_until_hold_seed_92`` passed.
+Its chain held after 64 jobs and seven trials, every trial undecided at its eighth capture, with
+no reject, no freeze and the smallest decision margin 0.66, far from the 1e-3 below which an
+end is not compared. It simulated 9.14 ms in 1,980 s of wall time on a machine shared with
+other runs, so the time does not compare with the 1,166 s of the last CI run (unchanged bank,
+release 1.1's sigma). The run with the unchanged bank and the current sigma went to its bound
+of 72 jobs and simulated 10.3 ms.
+``hold_released_by_job_and_commit_seed_96`` with the bank at the limit ran once to its full
+simulated length of 11.33 ms (2,506 s of wall time, against 1,315 s in the last CI run), but
+that run was stopped before its verdict was reported, and the run after it did not finish in
+time, so it has no recorded verdict (see the known issues).
 
 With 2,048-sample captures and a baseline of two captures, the 3 dB better bank was accepted
 at its first and third capture, and every other trial ended undecided, because the two
