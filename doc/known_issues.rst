@@ -204,16 +204,47 @@ These were found while building and testing the units. None of them makes a test
    * - item
      - weakness
    * - judging at 30 dB feedback SNR
-     - The judge is safe in every cell of ``make judge-sweep`` but decisive only with 8,192-sample
-       captures and a grown baseline. With a baseline of two captures, a bank 2 dB worse is
-       rolled back with a reject in 22% (clean) to 47% (mixed) of chains at 8,192 samples and
-       is otherwise held and rolled back without a reject at its eighth capture. With 2,048
-       samples nearly every trial near its baseline is held to its eighth capture, including a
-       bank 3 dB better at twelve noise standard errors, and forming the baseline took up to
-       seven jobs at the top level. The NMSE task's sigma overstates the noise near the floor
-       by about two to three times, which adds to this. A noise term of (r^2 + 2 r x) / count
-       would roll the 2 dB worse bank back in 93% to 97% of trials with an 8-capture baseline
-       (``make judge-scatter``), and it needs a change of the NMSE task.
+     - The judge is safe in every cell of ``make judge-sweep``, and with a grown baseline it
+       accepts a bank 3 dB better before its eighth 2,048-sample capture in every chain. The
+       other aim at 2,048 samples is missed after two attempts: a bank 2 dB worse is rolled
+       back with a reject in only 3% (12 sigma), 12% (40 sigma) and 6% to 9% (identity) of the
+       chains with a grown baseline, clean and mixed (``make judge-sweep``), against an aim of
+       half. The others are
+       rolled back without a reject at their eighth capture, so the bank never becomes the last
+       good one. At 8,192 samples the rate is 91% to 100%.
+
+       The budget of the reject test explains the miss. With eight baseline and eight trial
+       captures of 2,048 samples at the 12 sigma bank (x about 2.7e-4, r about 1e-3), one
+       capture of the 2 dB worse bank has a variance of 8.4e-9, of which the scatter term
+       (c = 0.2) is 7.3e-9 and the noise term 1.1e-9, and one baseline capture has 3.8e-9. The
+       test then has ``var = 1.05e-9 + 1.585 * 4.75e-10 = 1.8e-9``, 83% of it from the scatter
+       term, while the trial's expected distance above the limit is 8.8e-5, or 2.07 standard
+       deviations, where the test asks for 3. At 40 sigma and at the identity bank the distance
+       is 2.24 and 2.26 standard deviations, with the scatter term at 96% and 98% of the
+       variance. Without any noise it would be 2.28 at every level, and it reaches 3 only with c
+       at most 0.15 and no noise, or with 15 to 17 captures on each side. A reject therefore
+       needs the trial to read about one standard deviation above its mean, which the real
+       scatter, smaller than c, seldom gives.
+
+       The first attempt was the NMSE task's standard error ``(r^2 + 2 r x) / count``, which
+       matches the measured noise (``make judge-scatter``) and brought the 3 dB better bank to
+       its aim, but the noise was not what limited the reject. The second attempt took the
+       trial's scatter term at the limit instead of at each capture's own x in the reject test,
+       because the test asks whether the trial lies above the limit and a trial at the limit
+       would have that variance. On the model it raised the rate to 25% (12 sigma), 38% to 50%
+       (40 sigma) and 19% to 56% (identity) on the first 16 seeds of each cell, where the judge of
+       the specification gave 0% to 19% (``make judge-limit-variance``). These are the best
+       figures so far, with no change for the unchanged bank,
+       and still missed the aim in four of six cells, so it was not taken into the
+       specification or the RTL. The aim needs a smaller content scatter of a
+       2,048-sample capture, which comes from the waveform in the capture window and not from the
+       judge, or more captures than eight on each side.
+   * - judging an unchanged bank
+     - The judge accepts a trial of the unchanged bank against a grown 2,048-sample baseline in
+       22% (clean) and 19% (mixed) of chains at the 12 sigma bank, about one chain in five,
+       and in 6% to 19% at the other levels (``make judge-sweep``). This is legal, because an
+       accept only shows the trial within 1 dB of the baseline, but an accept starts the
+       baseline again from the trial's captures, so such a chain takes longer to hold.
    * - holds instead of freezes
      - Only a decided rollback counts as a reject, so a chain whose updates are all worse but
        undecidable holds rather than freezes with its interrupt (review finding J-8). The
@@ -224,9 +255,12 @@ These were found while building and testing the units. None of them makes a test
        variance (review finding J-3). The reviewer's Monte Carlo of the rule gave an accept of a
        trial 1.2 dB worse in 2.4e-3 of trials and of one 2 dB worse in 2.3e-4, at 2,048
        samples. On model captures ``make judge-sweep`` found no accept in 120,000 chains for
-       each of the 1.2, 1.5 and 2 dB banks, but its pools hold 128 windows and 8 noise draws
-       per bank, and no target in the repository reproduces the reviewer's figure, so the
-       target is shown by these runs and not guaranteed by the rule. Taking the term at the
+       each of the 1.2, 1.5 and 2 dB banks with the NMSE task's sigma of release 1.1. That run
+       was not repeated with the current sigma, which is smaller near the floor, so there is no
+       measured accept rate for the current judge beyond the sweep's 768 chains of each worse
+       bank, none of them accepted. The pools hold 128 windows and 8 noise draws per bank, and
+       no target in the repository reproduces the reviewer's figure, so the target is shown by
+       these runs and not guaranteed by the rule. Taking the term at the
        baseline mean stalled adaptation after a large improvement, so it was not kept. A
        capture with dropped samples can pass screening, and in
        ``robustness_noise_and_impairments`` readings of a corrected NMSE of 0 decided one
@@ -243,8 +277,8 @@ These were found while building and testing the units. None of them makes a test
    * - judge sweep and its CI subset
      - The scatter was measured on one carrier layout, one PA model and two waveform seeds, so
        c may need a check on other layouts. 32 seeds per cell cannot show a failure rarer than
-       about 1 in 32. ``judge_sweep_chains`` runs 286 chains, and the noise-only judge breaks 120
-       of them with 27 forbidden decisions, 24 of them accepts of a 1.2 or 1.5 dB worse bank
+       about 1 in 32. ``judge_sweep_chains`` runs 290 chains, and the noise-only judge breaks 131
+       of them with 29 forbidden decisions, 25 of them accepts of a 1.2 or 1.5 dB worse bank
        (``make judge-sweep-bug``). The model and the unit's reference were written from the
        same text.
    * - judge cases at the top level
@@ -254,7 +288,16 @@ These were found while building and testing the units. None of them makes a test
        within 1e-3 of its threshold is not compared with the model. The cases with a bank
        more than 1 dB worse judge against a two-capture baseline, which leaves an accept out
        of reach unless the readings are grossly wrong. The review case ``noisy_unchanged_bank_held`` ends with an undecided rollback, and
-       the hold itself is shown by ``unchanged_bank_until_hold_seed_92``.
+       the hold itself is shown by ``unchanged_bank_until_hold_seed_92`` and
+       ``hold_released_by_job_and_commit_seed_96``. These two now put a bank at the 1 dB limit
+       under trial, not the unchanged bank that their names still give, because the judge may
+       accept an unchanged bank. A bank at the limit was not in the judge sweep, so its chance of
+       an accept or a reject is taken from the 0.5 and 1.2 dB cells on either side, not measured.
+       ``unchanged_bank_until_hold_seed_92`` passed with the bank at the limit.
+       ``hold_released_by_job_and_commit_seed_96`` with the bank at the limit ran once to its
+       full simulated length (11.33 ms, as with the unchanged bank), but that run was stopped
+       before its verdict was reported, and the run after it did not finish in time, so the
+       case has no recorded pass with its new stimulus.
    * - fine score comparison
      - The alignment unit's ``test_align_corners`` reaches a best phase of zero energy in both
        fine passes, with a zero capture and with a start window of marked samples, and a first

@@ -1481,8 +1481,8 @@ rejected. Both delay steps were rejected by the alignment.
 ADAPT_NOISE_POWER as the robustness case does (121,134 per sample against the loop's 118,810)
 and runs jobs until the ACLR after a job reaches 45 dBc, for at most 16 jobs, with the ACLR taken
 as in ``predistortion_target``. The aim is 45 dBc within twelve jobs. It was reached after job 7.
-This case and the robustness figures above were measured before the transmit path of the
-400 MHz mode was merged and were not run again after it.
+It was run again after the transmit path of the 400 MHz mode was merged, with the same jobs
+and figures. The robustness figures above were measured before that merge.
 
 ===  ============  ===========  ===============================
 job  end           ACLR, dBc    change of the true NMSE, dB
