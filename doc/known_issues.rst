@@ -293,11 +293,7 @@ These were found while building and testing the units. None of them makes a test
        under trial, not the unchanged bank that their names still give, because the judge may
        accept an unchanged bank. A bank at the limit was not in the judge sweep, so its chance of
        an accept or a reject is taken from the 0.5 and 1.2 dB cells on either side, not measured.
-       ``unchanged_bank_until_hold_seed_92`` passed with the bank at the limit.
-       ``hold_released_by_job_and_commit_seed_96`` with the bank at the limit ran once to its
-       full simulated length (11.33 ms, as with the unchanged bank), but that run was stopped
-       before its verdict was reported, and the run after it did not finish in time, so the
-       case has no recorded pass with its new stimulus.
+       Both passed with the bank at the limit, each on its one seed.
    * - fine score comparison
      - The alignment unit's ``test_align_corners`` reaches a best phase of zero energy in both
        fine passes, with a zero capture and with a start window of marked samples, and a first

@@ -1946,10 +1946,12 @@ end is not compared. It simulated 9.14 ms in 1,980 s of wall time on a machine s
 other runs, so the time does not compare with the 1,166 s of the last CI run (unchanged bank,
 release 1.1's sigma). The run with the unchanged bank and the current sigma went to its bound
 of 72 jobs and simulated 10.3 ms.
-``hold_released_by_job_and_commit_seed_96`` with the bank at the limit ran once to its full
-simulated length of 11.33 ms (2,506 s of wall time, against 1,315 s in the last CI run), but
-that run was stopped before its verdict was reported, and the run after it did not finish in
-time, so it has no recorded verdict (see the known issues).
+``hold_released_by_job_and_commit_seed_96`` passed with the bank at the limit. Its chain held
+first after 64 jobs, was skipped by its timer, was released by a software job, held again after
+job 73, and was released by the carrier-gain commit, with every trial undecided at its eighth
+capture, no reject and the smallest decision margin 0.78. It simulated 11.33 ms in 1,470 s of
+wall time, against 1,315 s in the last CI run. An earlier run of it to the same simulated length
+was stopped before its verdict was reported and is not counted.
 
 With 2,048-sample captures and a baseline of two captures, the 3 dB better bank was accepted
 at its first and third capture, and every other trial ended undecided, because the two

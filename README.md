@@ -146,10 +146,10 @@ specification's limit or says that none is set.
 | CFR PAR at 0.01% CCDF, two NR carriers (100 MHz and 40 MHz), four chains | <= 7.0 dB | 6.87 dB pooled, 6.86 to 6.89 dB per chain (65,532 samples each, 7 above the 0.01% point), one carrier layout | `make test` | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
 | EVM per carrier after CFR | <= 3% | 1.53 to 2.45% | `make test` | `dv/tests/test_top_cfr.py`, `par_and_evm_targets` |
 | ACLR after three adaptation cycles, two NR carriers through the CFR, 2,048-sample captures | >= 45 dBc | 50.49 dBc (33.87 before, then 43.66 and 48.67), one measuring job and three update jobs; the 48.67 dBc after the third job, the measuring one included, is held to the target too | `make test` | `dv/tests/test_top_adapt.py`, `predistortion_target` |
-| worst true NMSE step of a committed update at 30 dB feedback SNR with saturated, dropped and misaligned captures | <= 1 dB worse | every update better, the least by 0.11 dB, over 12 jobs with 6 updates | `make test` | `dv/tests/test_top_adapt.py`, `robustness_noise_and_impairments` |
+| worst true NMSE step of a committed update at 30 dB feedback SNR with saturated, dropped and misaligned captures | <= 1 dB worse | every update better, the least by 0.46 dB, over 12 jobs with 6 updates | `make test` | `dv/tests/test_top_adapt.py`, `robustness_noise_and_impairments` |
 | ACLR from the identity LUT at 30 dB feedback SNR, 2,048-sample captures | >= 45 dBc, within 12 jobs (aim) | 48.77 dBc after job 7 (33.78 at the identity LUT), five jobs to form the baseline, two committed updates, both better | `make test` | `dv/tests/test_top_adapt.py`, `progress_under_noise` |
 | judge at 30 dB feedback SNR, review cases R2-2 and DR-5 (8,192-sample captures) | no committed update worse by more than 1 dB, no unchanged bank rejected | unchanged bank and bank 2 dB worse both rolled back without a reject at their eighth capture, none accepted | `make test` | `dv/tests/test_top_planned.py`, `noisy_unchanged_bank_held` and `noisy_worse_bank_rolled_back` |
-| judge at 30 dB feedback SNR, top-level cases | the same | 16 cases: no unchanged, 0.5 dB worse or better bank rejected, no worse bank accepted (2, 1.5 and 4 dB, and 2 dB with sparse dropped samples), 3 dB better accepted at capture 1 or 3 of 2,048 samples and at the first of 8,192, 4 dB worse rejected at its first 8,192-sample capture, the rest undecided at the eighth; a bank at the 1 dB limit neither accepted nor rejected in seven trials until the chain held after 64 jobs (`unchanged_bank_until_hold_seed_92`); a holding chain released by a software job and by a carrier-gain commit, which with the bank at the limit has no recorded verdict yet (see the known issues) | `make test` | `dv/tests/test_top_judge.py` |
+| judge at 30 dB feedback SNR, top-level cases | the same | 16 cases: no unchanged, 0.5 dB worse or better bank rejected, no worse bank accepted (2, 1.5 and 4 dB, and 2 dB with sparse dropped samples), 3 dB better accepted at capture 1 or 3 of 2,048 samples and at the first of 8,192, 4 dB worse rejected at its first 8,192-sample capture, the rest undecided at the eighth; a bank at the 1 dB limit neither accepted nor rejected in seven trials until the chain held after 64 jobs (`unchanged_bank_until_hold_seed_92`); a holding chain released by a software job and by a carrier-gain commit, and kept by a commit of its interval alone, with the bank at the limit (holds after jobs 64 and 73, no accept or reject) | `make test` | `dv/tests/test_top_judge.py` |
 | judge sweep on model captures, 144 cells of 32 seeds | no bank 1.2, 1.5 or 2 dB worse accepted, no unchanged or better bank rejected, no freeze | every cell passes; the noise-only judge fails 74 cells | `make judge-sweep` | `dv/model/judge_sweep.py` |
 | judge at 2,048 samples with a grown baseline, 6 cells of 32 seeds (3 baseline levels, clean and mixed) | aims: a bank 3 dB better accepted before its eighth capture in at least 95% of chains, a bank 2 dB worse rolled back with a reject in at least 50% | 3 dB better: 100% in every cell (met); 2 dB worse: 3% to 12% (missed after two attempts, see the known issues) | `make judge-sweep` | `dv/model/judge_sweep.py` |
 | accept rate of a worse bank on pooled model captures, 10,000 chains in each of 12 clean cells | no committed update worse by more than 1 dB | not measured with the current NMSE standard error; with release 1.1's, no accept in 120,000 chains for each of the 1.2, 1.5 and 2 dB banks (one-sided 95% bound 2.5e-5) | `make judge-sweep JUDGE_SWEEP_ARGS="--reuse --rate-only"` | `dv/model/judge_sweep.py` |
