@@ -1482,7 +1482,7 @@ ADAPT_NOISE_POWER as the robustness case does (121,134 per sample against the lo
 and runs jobs until the ACLR after a job reaches 45 dBc, for at most 16 jobs, with the ACLR taken
 as in ``predistortion_target``. The aim is 45 dBc within twelve jobs. It was reached after job 7.
 It was run again after the transmit path of the 400 MHz mode was merged, with the same jobs
-and figures. The robustness figures above were measured before that merge.
+and figures, and so was the robustness case, with the same ends and steps as above.
 
 ===  ============  ===========  ===============================
 job  end           ACLR, dBc    change of the true NMSE, dB
