@@ -1912,8 +1912,9 @@ case                                       samples  trial     jobs  outcome     
 
 These outcomes were measured with the standard error of the current NMSE task, before the
 transmit path of the 400 MHz mode was merged. After that merge only
-``unchanged_bank_seed_82`` and ``just_worse_bank_long_captures_seed_94`` were run again, with
-the same outcomes, jobs and means, because the machine was shared. Only the two cases of the
+``unchanged_bank_seed_82``, ``just_worse_bank_long_captures_seed_94`` and the two review cases
+were run again, with the same outcomes, jobs and means, because the machine was shared. The
+top-level pair assertions added after these runs were active in none of them. Only the two cases of the
 3 dB better bank at 2,048 samples changed from release 1.1, where both were undecided at their
 eighth capture. ``worse_bank_dropped_samples_seed_95`` had at least 40 dropped samples that
 passed screening in every trial capture. The two review cases do not log the baseline's mean,
