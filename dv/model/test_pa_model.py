@@ -129,3 +129,29 @@ def test_nmse_with_a_fractional_delay():
     moved = np.fft.ifft(np.fft.fft(x) * np.exp(-2j * np.pi * frequency * 0.3))
     assert pa.nmse_delay_db(x, 0.9 * moved, step=0.1) < -60
     assert pa.nmse_db(x, moved) > -25
+
+
+def nmse_delay_plain(reference, output, span=2.0, step=1 / 64):
+    """The delay search written as one nmse_db call per delay, to hold the fast form to."""
+    reference = np.asarray(reference, dtype=complex)
+    size = len(reference)
+    spectrum = np.fft.fft(reference)
+    frequency = np.fft.fftfreq(size)
+    edge = 256
+    best = np.inf
+    for delay in np.arange(-span, span + step / 2, step):
+        moved = np.fft.ifft(spectrum * np.exp(-2j * np.pi * frequency * delay))
+        best = min(best, pa.nmse_db(moved[edge : size - edge], np.asarray(output)[edge : size - edge]))
+    return best
+
+
+def test_nmse_delay_matches_plain_search():
+    # 17928 samples is the length the closed-loop tests pass, an awkward FFT size.
+    rng = np.random.default_rng(6)
+    for count, span in ((4096, 2.0), (17928, 0.25)):
+        x = band_noise(rng, count)
+        y = pa.apply(x / pa.INPUT_SCALE)
+        noisy = y + 1e-3 * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        for output in (y, noisy, np.round(y.real * 8192)):
+            fast = pa.nmse_delay_db(x, output, span=span)
+            assert np.array_equal(fast, nmse_delay_plain(x, output, span=span)), (count, fast)

@@ -142,10 +142,16 @@ def nmse_delay_db(reference, output, span=2.0, step=1 / 64):
     reference = np.asarray(reference, dtype=complex)
     size = len(reference)
     spectrum = np.fft.fft(reference)
-    frequency = np.fft.fftfreq(size)
+    turn = -2j * np.pi * np.fft.fftfreq(size)
     edge = 256
+    kept = np.asarray(np.asarray(output)[edge : size - edge], dtype=complex)
     best = np.inf
     for delay in np.arange(-span, span + step / 2, step):
-        moved = np.fft.ifft(spectrum * np.exp(-2j * np.pi * frequency * delay))
-        best = min(best, nmse_db(moved[edge : size - edge], np.asarray(output)[edge : size - edge]))
+        moved = np.fft.ifft(spectrum * np.exp(turn * delay))[edge : size - edge]
+
+        # Same steps as nmse_db, with the reference energy taken once
+        energy = np.vdot(moved, moved)
+        gain = np.vdot(moved, kept) / energy
+        error = kept / gain - moved
+        best = min(best, 10 * np.log10(np.vdot(error, error).real / energy.real))
     return best
