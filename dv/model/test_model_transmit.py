@@ -200,6 +200,32 @@ def test_lut_interpolation_example():
     assert gain_q.tolist() == [0, 256, fixed.rnd(512 * 511, 9), 0]
 
 
+
+def lut_gain_plain(lut, bank, branch, magnitude):
+    """The LUT interpolation read entry by entry, to hold the table form to."""
+    clipped = np.minimum(magnitude, 32767)
+    index = clipped >> 9
+    fraction = clipped & 511
+    upper = np.minimum(index + 1, 63)
+    low = lut[bank, branch, index]
+    high = lut[bank, branch, upper]
+    gain_i = low[:, 0] + fixed.rnd((high[:, 0] - low[:, 0]) * fraction, 9)
+    gain_q = low[:, 1] + fixed.rnd((high[:, 1] - low[:, 1]) * fraction, 9)
+    return gain_i, gain_q
+
+
+def test_lut_gain_matches_plain_reading():
+    rng = np.random.default_rng(8)
+    lut = rng.integers(-(1 << 15), 1 << 15, (4, 8, 64, 2))
+    edges = np.array([0, 1, 511, 512, 62 * 512 + 511, 63 * 512, 32767, 32768, 65535])
+    magnitude = np.concatenate([edges, rng.integers(0, 1 << 16, 20000)])
+    bank = rng.integers(0, 4, len(magnitude))
+    for branch in range(8):
+        fast = transmit.lut_gain(lut, bank, branch, magnitude)
+        plain = lut_gain_plain(lut, bank, branch, magnitude)
+        assert np.array_equal(fast[0], plain[0]) and np.array_equal(fast[1], plain[1]), branch
+
+
 def test_branch_delays_and_banks():
     """One unity entry on branch b with delay d gives z[j - d]; the bank follows the pair."""
     x = stimulus.random_samples(12, STROBES, amplitude=4000)

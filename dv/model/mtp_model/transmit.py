@@ -119,11 +119,17 @@ def lut_gain(lut, bank, branch, magnitude):
     clipped = np.minimum(magnitude, 32767)
     index = clipped >> 9
     fraction = clipped & 511
-    upper = np.minimum(index + 1, 63)
-    low = lut[bank, branch, index]
-    high = lut[bank, branch, upper]
-    gain_i = low[:, 0] + fixed.rnd((high[:, 0] - low[:, 0]) * fraction, 9)
-    gain_q = low[:, 1] + fixed.rnd((high[:, 1] - low[:, 1]) * fraction, 9)
+
+    # Entry and slope rows of this branch, the slope of the last entry being zero
+    table = np.asarray(lut[:, branch, :64], dtype=np.int64)
+    slope = np.zeros_like(table)
+    slope[:, :-1] = table[:, 1:] - table[:, :-1]
+    low = table.reshape(-1, 2).T.copy()
+    rise = slope.reshape(-1, 2).T.copy()
+
+    row = np.asarray(bank, dtype=np.int64) * 64 + index
+    gain_i = low[0][row] + fixed.rnd(rise[0][row] * fraction, 9)
+    gain_q = low[1][row] + fixed.rnd(rise[1][row] * fraction, 9)
     return gain_i, gain_q
 
 
