@@ -50,7 +50,6 @@ class PaLoop:
         self.clock = 0
         self.delay_samples = 0
         self.history = np.zeros(4096, dtype=complex)
-        self.history_valid = np.zeros(4096, dtype=bool)
         self.logs = []
         self.task = None
 
@@ -107,9 +106,9 @@ class PaLoop:
 
         first_cycle is the tb_cycle of the block's first pair, as the recorders stamp it.
         """
-        rails = [((words >> (16 * k)) & 0xFFFF) for k in range(4)]
-        rails = [np.where(r >= 1 << 15, r - (1 << 16), r) for r in rails]
-        dac = np.stack([rails[0] + 1j * rails[1], rails[2] + 1j * rails[3]], axis=1).reshape(-1)
+        # Rails I0, Q0, I1, Q1 are the signed 16-bit fields of each word, low field first
+        rails = np.ascontiguousarray(words, dtype="<i8").view("<i2").reshape(BLOCK, 4)
+        dac = rails.astype(float).view(complex).reshape(-1)
         clean = self.models[min(chain, len(self.models) - 1)].run(dac)
         first = self.clock
         clocks = first + np.arange(BLOCK)
@@ -146,7 +145,6 @@ class PaLoop:
             elif episode.kind == "delay":
                 delay[samples] += int(episode.value)
         self.history = np.concatenate([self.history[2 * BLOCK :], output * scale])
-        self.history_valid = np.concatenate([self.history_valid[2 * BLOCK :], np.repeat(valid, 2)])
         index = len(self.history) - 2 * BLOCK + np.arange(2 * BLOCK) - delay
         delayed = self.history[index]
         noise = None
