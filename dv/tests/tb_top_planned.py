@@ -110,27 +110,35 @@ class SlotProbe:
 
     async def watch(self):
         unit = self.unit
+        cycle = self.dut.tb_cycle
+        edge = FallingEdge(self.dut.clk)
+
+        # Handles looked up once, because a lookup per clock costs more than the reads
+        job_valid, job_ready, job = unit.job_valid, unit.job_ready, unit.job
+        result_valid, result = unit.result_valid, unit.result
+        stream_start, stream_valid, stream_ready, stream = (
+            unit.stream_start, unit.stream_valid, unit.stream_ready, unit.stream)
+
         beats = None
         while True:
-            await FallingEdge(self.dut.clk)
-            if int(unit.job_valid.value) and int(unit.job_ready.value):
-                job = unpack_job(int(unit.job.value))
-                samples = 2048 << min(job["cap_len"], 2)
-                ref, fb = slot_words(self.dut, job["slot"], samples)
-                self.jobs.append(ProbedJob(int(self.dut.tb_cycle.value), job["chain"], job["slot"], samples, ref, fb))
+            await edge
+            if int(job_valid.value) and int(job_ready.value):
+                fields = unpack_job(int(job.value))
+                samples = 2048 << min(fields["cap_len"], 2)
+                ref, fb = slot_words(self.dut, fields["slot"], samples)
+                self.jobs.append(ProbedJob(int(cycle.value), fields["chain"], fields["slot"], samples, ref, fb))
                 beats = None
             if not self.jobs:
                 continue
             current = self.jobs[-1]
-            if int(unit.result_valid.value):
+            if int(result_valid.value):
                 expect(current.result is None, f"a second alignment result for the job of cycle {current.cycle}")
-                current.result = unpack_result(int(unit.result.value))
-            if int(unit.stream_start.value):
+                current.result = unpack_result(int(result.value))
+            if int(stream_start.value):
                 beats = []
                 current.streams.append(beats)
-            if beats is not None and int(unit.stream_valid.value) and int(unit.stream_ready.value):
-                beats.append(int(unit.stream.value))
-
+            if beats is not None and int(stream_valid.value) and int(stream_ready.value):
+                beats.append(int(stream.value))
 
 def recording_bench(dut, seed):
     bench = AdaptBench(dut, seed=seed)
