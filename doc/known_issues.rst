@@ -168,14 +168,18 @@ Continuous integration time
 ---------------------------
 
 ``.ci/run`` holds coverage and the proofs and aims at half an hour. On a clean clone of the
-current code with the 400 MHz mode, an empty HOME and 8 cores with nothing else running, it took
-2,020 seconds and ended with 516 passed and 0 failed, so the aim is missed by 220 seconds. The
-instrumented test run alone took 1,986 seconds. Release 1.1's code took 1,136 seconds, and the
-mode added 118 tests, a build of the two-chain top, three proofs and eleven mutants. The 2-core
-time (``taskset -c 0,1``) was not measured. On release 1.1's tree before its review fixes it
-was 4,153 seconds, 3.7 times the 8-core time, and the same ratio gives about 7,400 seconds now,
-which is over CI's two-hour limit. The run has to be cut down before CI runs on 2 cores,
-without dropping or weakening a check.
+current code, an empty HOME and 2 cores (``taskset -c 0,1``) with nothing else running, it took
+7,169 seconds and ended with 521 passed and 0 failed, so it fits CI's two-hour limit by only
+31 seconds. The instrumented test run took 7,126 seconds of that, and the two hold cases of the
+judge took 1,833 and 2,081 seconds of it (the second after a 252-second build). Two rounds of cuts came before this run, and
+neither dropped or weakened a check: each mutant first runs only the cocotb case that caught it
+and then its whole test file if that case passes, the cfg unit model packs each snapshot once,
+and four Python paths of the top-level tests (the NMSE delay search, the LUT gain, the PA loop's
+block service and the slot probe) do less work with results checked bit for bit by model tests.
+Any test added to CI will take it over the limit on 2 cores unless more is cut first. The
+largest remaining costs are Python in the top-level adaptation tests (the alignment model
+above all) and the two hold cases. The 8-core time was last measured before these changes, at
+2,020 seconds, which misses the half-hour aim by 220 seconds, and it was not measured again.
 
 In an earlier run on a machine shared with two layout runs and the four-chain timing, mutant
 M02 ran into the mutant runner's 20-minute wall-clock limit, and the model's speed test failed

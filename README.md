@@ -177,8 +177,8 @@ specification's limit or says that none is set.
 | cover points of the test plan | every point hit | 73 of 73 | `make coverage` | `.ci/run` on a clean clone |
 | proofs and their deliberate test bugs | every proof holds, every test bug fails | 9 proofs hold, 12 test bugs caught | `make formal` | `.ci/run` on a clean clone |
 | mutants | each killed, proved equivalent or waived (at most two) | 36 killed, 4 equivalent (M10, M17, M38, M39), 1 waived (M12) | `make mutants` | `.ci/run` on a clean clone |
-| CI time, 8 cores | half an hour (the requirements' aim) | 2,020 s, 516 passed and 0 failed, with the 400 MHz mode (aim missed by 220 s) | `bash .ci/run` | a clean clone with an empty HOME, nothing else running |
-| CI time, 2 cores | none set; CI stops a run at two hours | not measured with the 400 MHz mode; release 1.1's ratio of 3.7 predicts about 7,400 s, over the limit | `taskset -c 0,1 bash .ci/run` | release 1.1's tree before its review fixes took 4,153 s |
+| CI time, 8 cores | half an hour (the requirements' aim) | 2,020 s, 516 passed and 0 failed, on the code before the judge's new standard error, the narrowed mutant runs and the top-level pair assertions; not measured again on the current code | `bash .ci/run` | a clean clone with an empty HOME, nothing else running |
+| CI time, 2 cores | none set; CI stops a run at two hours | 7,169 s, 521 passed and 0 failed, on the current code (31 s under the limit) | `taskset -c 0,1 bash .ci/run` | a clean clone with an empty HOME, nothing else running |
 | setup slack before layout at 2.713 ns, worst unit | not negative | 813.0 ps (CFR) | `make timing` | `doc/implementation.rst`, Synthesis |
 | synthesis, one chain and four chains | none set | 2,013,560 and 4,998,776 cells, 27 and 54 macros | `make synth` | `doc/implementation.rst`, Synthesis |
 | setup slack of the linked one-chain and four-chain builds at 2.713 ns, paths between units included | not negative | 680.3 ps in both (alignment into the engine) | `make synth` | `doc/implementation.rst`, Synthesis |
@@ -235,8 +235,8 @@ proof leaves out.
 | `coef_jobs` | every accepted job ends once with one slot release, and an abort ends it within 19 clocks at the harness's unit bounds | abc pdr | unbounded |
 
 `make coverage` merges the line and user coverage of every simulation, unit and top level,
-over the RTL of the four-chain build. The lowest unit is the top level, with 93.4% of lines
-and 90.9% of branches. The 18 exclusions are listed with their reasons in
+over the RTL of the four-chain build. The lowest unit is the top level, with 94.2% of lines
+and 91.7% of branches. The 18 exclusions are listed with their reasons in
 `dv/cover/exclusions.tsv`.
 
 The 41 mutants of `dv/mutants.tsv` are deliberate one-line test bugs, each applied to a copy
@@ -245,14 +245,14 @@ line the output stage's rewrite removed, and a second draw of eleven from the RT
 400 MHz mode with one replacement for M26. 36 are killed, M10 and M17 are proved equivalent
 by eqy and M38 and M39 by sby (`dv/mutants_equiv`), and M12 is waived with its reason.
 
-`.ci/run` on a clean clone of the current code with an empty HOME, on 8 cores with nothing
-else running, ended with 516 passed and 0 failed in 2,020 s, which misses the half-hour aim by
-220 s. The instrumented test run took 1,986 s with all 471 tests passed and no expected
-failure. Coverage reached 99.2% of lines (5,914 of 5,962) and 99.0% of branches (2,434 of
-2,459), every one of the 73 cover points was hit, all 21 proof runs passed, and the mutants
-ended as above. Release 1.1's code took 1,136 s. The 2-core time with the 400 MHz mode is not
-measured, and release 1.1's ratio of 3.7 between 2 and 8 cores predicts about 7,400 s, which
-is over CI's two-hour limit (known issues, section Continuous integration time).
+`.ci/run` on a clean clone of the current code with an empty HOME, on 2 cores
+(`taskset -c 0,1`) with nothing else running, ended with 521 passed and 0 failed in 7,169 s,
+31 s under CI's two-hour limit. The instrumented test run took 7,126 s with all 476 tests
+passed and no expected failure. Coverage reached 99.2% of lines (5,960 of 6,008) and 99.0% of
+branches (2,441 of 2,466), every one of the 73 cover points was hit, all 21 proof runs passed,
+and the mutants ended as above. The 8-core time was last measured before the judge's new
+standard error, the narrowed mutant runs and the top-level pair assertions, at 2,020 s, which
+misses the half-hour aim by 220 s (known issues, section Continuous integration time).
 
 The run got faster than release 1.0's 2,647 s without dropping or shortening any check. Tests
 that use the same top level, sources and options now share one Verilator build (release 1.0
