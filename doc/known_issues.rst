@@ -174,8 +174,10 @@ current code, an empty HOME and 2 cores (``taskset -c 0,1``) with nothing else r
 judge took 1,833 and 2,081 seconds of it (the second after a 252-second build). Two rounds of cuts came before this run, and
 neither dropped or weakened a check: each mutant first runs only the cocotb case that caught it
 and then its whole test file if that case passes, the cfg unit model packs each snapshot once,
-and four Python paths of the top-level tests (the NMSE delay search, the LUT gain, the PA loop's
-block service and the slot probe) do less work with results checked bit for bit by model tests.
+three Python paths of the top-level tests (the NMSE delay search, the LUT gain and the PA loop's
+block service) do less work with results checked bit for bit by model tests, and the slot probe
+looks up its signal handles once. The probe reads the same signals on the same edges as before,
+which no test checks directly.
 Any test added to CI will take it over the limit on 2 cores unless more is cut first. The
 largest remaining costs are Python in the top-level adaptation tests (the alignment model
 above all) and the two hold cases. The 8-core time was last measured before these changes, at
