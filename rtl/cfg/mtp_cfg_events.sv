@@ -49,7 +49,7 @@ module mtp_cfg_events
 
   localparam int unsigned CountW = 16;
   localparam logic [CountW:0] CountMax = {1'b0, {CountW{1'b1}}};
-  // Two halves of up to 3 each
+  // Two halves of up to 2 each
   localparam int unsigned IncrementW = 3;
 
   typedef logic [CountW-1:0] count_t;

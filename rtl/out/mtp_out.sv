@@ -77,7 +77,7 @@ module mtp_out
   typedef struct packed {
     logic       valid;
     logic       wide;
-    logic [1:0] sat;
+    logic [1:0] sat_count;
     mtp_pair_t  pair;
   } scaled_t;
 
@@ -86,7 +86,7 @@ module mtp_out
     logic       pa_en;
     logic       wide;
     ramp_t      ramp;
-    logic [1:0] sat;
+    logic [1:0] sat_count;
     mtp_pair_t  pair;
   } dac_word_t;
 
@@ -222,16 +222,16 @@ module mtp_out
       rounded_wide_q  <= 1'b0;
       scaled_q        <= '0;
     end else begin
-      product_valid_q <= enable_q;
-      product_wide_q  <= wide_q;
-      rounded_valid_q <= product_valid_q;
-      rounded_wide_q  <= product_wide_q;
-      scaled_q.valid  <= rounded_valid_q;
-      scaled_q.wide   <= rounded_wide_q;
-      scaled_q.sat    <= '0;
-      scaled_q.pair   <= '0;
+      product_valid_q    <= enable_q;
+      product_wide_q     <= wide_q;
+      rounded_valid_q    <= product_valid_q;
+      rounded_wide_q     <= product_wide_q;
+      scaled_q.valid     <= rounded_valid_q;
+      scaled_q.wide      <= rounded_wide_q;
+      scaled_q.sat_count <= '0;
+      scaled_q.pair      <= '0;
       if (rounded_valid_q) begin
-        scaled_q.sat  <= {rail_sat[3] | rail_sat[2], rail_sat[1] | rail_sat[0]};
+        scaled_q.sat_count <= 2'(rail_sat[3] | rail_sat[2]) + 2'(rail_sat[1] | rail_sat[0]);
         scaled_q.pair <= {limited[3], limited[2], limited[1], limited[0]};
       end
     end
@@ -374,11 +374,11 @@ module mtp_out
   end
 
   // Ramp product
-  product_t       ramp_product_q [Rails];
+  product_t       ramp_product_q   [Rails];
   logic           ramp_valid_q;
   logic           ramp_wide_q;
   logic           ramp_pa_en_q;
-  logic     [1:0] ramp_sat_q;
+  logic     [1:0] ramp_sat_count_q;
   ramp_t          ramp_applied_q;
 
   always_ff @(posedge clk) begin
@@ -390,17 +390,17 @@ module mtp_out
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ramp_valid_q   <= 1'b0;
-      ramp_wide_q    <= 1'b0;
-      ramp_pa_en_q   <= 1'b0;
-      ramp_sat_q     <= '0;
-      ramp_applied_q <= '0;
+      ramp_valid_q     <= 1'b0;
+      ramp_wide_q      <= 1'b0;
+      ramp_pa_en_q     <= 1'b0;
+      ramp_sat_count_q <= '0;
+      ramp_applied_q   <= '0;
     end else begin
-      ramp_valid_q   <= applied_q.valid;
-      ramp_wide_q    <= applied_q.wide;
-      ramp_pa_en_q   <= pins_q && applied_q.valid && (gain_q != '0);
-      ramp_sat_q     <= applied_q.sat;
-      ramp_applied_q <= pins_q ? gain_q : '0;
+      ramp_valid_q     <= applied_q.valid;
+      ramp_wide_q      <= applied_q.wide;
+      ramp_pa_en_q     <= pins_q && applied_q.valid && (gain_q != '0);
+      ramp_sat_count_q <= applied_q.sat_count;
+      ramp_applied_q   <= pins_q ? gain_q : '0;
     end
   end
 
@@ -418,12 +418,12 @@ module mtp_out
     if (!rst_n) begin
       ramped_q <= '0;
     end else begin
-      ramped_q.valid <= ramp_valid_q;
-      ramped_q.pa_en <= ramp_pa_en_q;
-      ramped_q.wide  <= ramp_wide_q;
-      ramped_q.ramp  <= ramp_applied_q;
-      ramped_q.sat   <= ramp_sat_q;
-      ramped_q.pair  <= '0;
+      ramped_q.valid     <= ramp_valid_q;
+      ramped_q.pa_en     <= ramp_pa_en_q;
+      ramped_q.wide      <= ramp_wide_q;
+      ramped_q.ramp      <= ramp_applied_q;
+      ramped_q.sat_count <= ramp_sat_count_q;
+      ramped_q.pair      <= '0;
       if (ramp_valid_q) begin
         for (int unsigned r = 0; r < Rails; r++) begin
           ramped_q.pair[r*SampleW+:SampleW] <= ramp_rounded[r][GainFracBits+:SampleW];
@@ -434,7 +434,7 @@ module mtp_out
 
   assign dac_data      = ramped_q.pair;
   assign dac_valid     = ramped_q.valid;
-  assign out_sat_event = ramped_q.sat;
+  assign out_sat_event = ramped_q.sat_count;
   assign pa_en         = ramped_q.pa_en;
   assign pa_ramp       = GainW'(ramped_q.ramp);
 
@@ -455,6 +455,9 @@ module mtp_out
 
   a_no_event_when_invalid :
   assert property (@(posedge clk) disable iff (!rst_n) !dac_valid |-> out_sat_event == '0);
+
+  a_sat_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) out_sat_event <= 2'd2);
 
   // The commit protocol keeps at most one marker in the whole transmit path
   a_single_marker :
