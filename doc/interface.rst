@@ -244,12 +244,14 @@ PA control
 
 Each chain has a PA enable, a ramp level and a fault input. ``pa_ramp`` is the ramp gain R
 that scales the chain's output (16384 is unity), and ``pa_en`` is high while the chain is
-enabled, no fault is latched and R is above zero or rising. ``pa_fault`` is asynchronous and
-is synchronized inside the block. A fault at the pin, or an over-power event of the chain's
-peak or average detector, latches the chain's fault and ramps R to zero, so the chain's DAC
-output is zero within 64 samples of the pin changing or of the over-power sample leaving the
-predistorter. That is 32 clocks in normal mode and 16 in wide mode, and the block takes 9
-clocks from the pin, 15 from a peak and 16 from an average over-power in both modes. ``pa_en`` then falls and the ``PA_FAULT`` interrupt status of the
+enabled and R is above zero. ``pa_fault`` is asynchronous and is synchronized inside the block
+by two flops that sample it at rising edges of ``clk``. A fault must hold ``pa_fault`` high for
+at least two clock periods. A shorter pulse may be missed. A fault at the pin, or an
+over-power event of the chain's peak or average detector, latches the chain's fault and ramps
+R to zero, so the chain's DAC output is zero within 64 samples of the pin changing or of the
+over-power sample leaving the predistorter. That is 32 clocks in normal mode and 16 in wide
+mode, and the block takes 9 clocks from the pin, 15 from a peak and 16 from an average
+over-power in both modes. ``pa_en`` then falls and the ``PA_FAULT`` interrupt status of the
 chain is set. Output resumes only after software writes ``PA_CLEAR``. The exact ramp and
 detector arithmetic is in :doc:`spec/transmit`, section Output stage.
 

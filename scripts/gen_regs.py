@@ -140,7 +140,9 @@ def document(registers):
         "build). Addresses of chains at or above NumChains and every address not listed are unmapped.",
         "Bits outside the listed fields read 0 and ignore writes. A write to a register whose fields",
         "are all RO gets PSLVERR and changes nothing. Byte enables (PSTRB) apply to every write, and",
-        "the commit, trigger and counter registers act only on a write with PSTRB[0] set.",
+        "the commit, trigger and counter registers act only on a write with PSTRB[0] set. Every RW",
+        "register at 0x1000 and above except ADAPT_COEF_SEL is a shadow register and acts at a commit.",
+        "IRQ_ENABLE, EXP_ADDR_LO, EXP_ADDR_HI, IMP_ADDR_LO, IMP_ADDR_HI and ADAPT_COEF_SEL act at once.",
         "",
     ]
     lines += table([[code, meaning] for code, meaning in ACCESS.items()], ["Access", "Meaning"])

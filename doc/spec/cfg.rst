@@ -288,12 +288,12 @@ Event counters
 --------------
 
 Every field of ``events`` for a mapped chain has its own 16-bit counter. In each cycle the counter
-adds the field value (0 or 1 for one-bit fields, 0 to 3 for the two-bit ``dpd_sat`` and
-``out_sat``) and stops at 65535. A write with ``pstrb[0]`` set in cycle w loads the counter with
-the increment of cycle w, so an event in the clear cycle is not lost. For example, a counter at
-65534 that sees an ``out_sat`` of 3 reads 65535, and a clear in a cycle with ``dpd_sat`` = 2 leaves
-the DPD counter at 2. The lead of a wide pair also adds the partner's value, as the 400 MHz
-mode chapter describes.
+adds the field value (0 or 1 for one-bit fields, 0 to 2 for ``dpd_sat`` and ``out_sat``, which
+count saturated samples) and stops at 65535. A write with ``pstrb[0]`` set in cycle w loads the
+counter with the increment of cycle w, so an event in the clear cycle is not lost. For example,
+an ``out_sat`` of 2 takes a counter at 65534 to 65535, and a clear in a cycle with ``dpd_sat`` = 2
+leaves the DPD counter at 2. The lead of a wide pair also adds the partner's value, as the
+400 MHz mode chapter describes.
 
 Adaptation registers
 --------------------

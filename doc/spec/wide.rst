@@ -623,9 +623,9 @@ lead's enable, ``ramp_step`` and latch:
 with R(-1) = 0 and L the lead's latch. All four samples of a clock therefore always carry
 the same ramp gain.
 
-Each half reports its own ``out_sat`` event bits, one per sample of its DAC port, as in
-normal mode. The configuration unit adds the partner's event bits into the lead's counter,
-so the wide chain's count covers all four samples.
+Each half reports the number of its DAC port's samples that saturate, as in normal mode.
+The configuration unit adds the partner's number into the lead's counter, so the wide chain's
+count covers all four samples.
 
 PA pins
 ~~~~~~~
@@ -1046,7 +1046,7 @@ Events and interrupts
 
 While pair k counts as wide for an event, the counter of that event of chain 2k adds the
 increments of both halves in a clock, and the counter of chain 2k + 1 adds nothing. A one-bit
-event can therefore add 2 in one clock, and ``dpd_sat`` or ``out_sat`` up to 6. Counters
+event can therefore add 2 in one clock, and ``dpd_sat`` or ``out_sat`` up to 4. Counters
 still stop at 65535. An UNDERFLOW interrupt bit of the partner is ORed into the lead's bit of
 the same carrier, and the partner's bits stay clear. Each unit's section says which half
 raises each event, so that no event of the wide chain is counted twice.
@@ -1113,6 +1113,6 @@ commit that clears WIDE while chain 1's own CH_CTRL.ENABLE is 1 is refused with 
 CHAIN 1 and MODE_CAUSE ENABLE, because the snapshot's effective slice of chain 1 is then its
 own.
 
-As an event example, with pair 0 wide, a clock in which both halves raise ``clip`` and the
-partner raises ``out_sat`` = 2 adds 2 to EVT_CLIP and 2 to EVT_OUT_SAT of chain 0, and
-nothing to chain 1.
+As an event example, with pair 0 wide, take a clock in which both halves raise ``clip``, both
+samples at the partner's DAC port saturate (``out_sat`` = 2) and none at the lead's. That clock
+adds 2 to EVT_CLIP and 2 to EVT_OUT_SAT of chain 0, and nothing to chain 1.

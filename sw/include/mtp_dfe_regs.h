@@ -183,7 +183,7 @@
 #define MTP_DFE_IRQ_STATUS_FREEZE_RESET 0x0u
 #define MTP_DFE_IRQ_STATUS_FREEZE_ACCESS MTP_DFE_ACCESS_W1C
 
-/* Interrupt enables */
+/* Interrupt enables. Bits of chains at or above NumChains read back as written, and their sources never fire */
 #define MTP_DFE_IRQ_ENABLE_OFFSET 0x0020u
 #define MTP_DFE_IRQ_ENABLE_RESET 0x00000000u
 #define MTP_DFE_IRQ_ENABLE_UNDERFLOW_SHIFT 0u
