@@ -67,7 +67,7 @@ def pack_rails(rails):
 
 
 def scaled_pairs(rails, markers, cfgs, rst):
-    """y1 rails, valid, saturation flags and configuration of the pair taken in each cycle."""
+    """y1 rails, valid, saturated sample count and configuration of the pair taken in each cycle."""
     enable = 0
     cfg = dict(RESET_CFG)
     pairs = []
@@ -89,7 +89,7 @@ def scaled_pairs(rails, markers, cfgs, rst):
             value, clipped = sat16(rnd(int(x) * cfg["out_gain"], 14))
             y1.append(value)
             sat[index // 2] |= clipped
-        pairs.append((tuple(y1), 1, int(sat[0]) | (int(sat[1]) << 1), cfg))
+        pairs.append((tuple(y1), 1, sum(sat), cfg))
     return pairs
 
 

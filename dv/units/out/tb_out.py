@@ -37,6 +37,20 @@ CHAIN_WIDTH = sum(width for _, width in CHAIN_FIELDS)
 
 STATUS_FAULT, STATUS_PIN, STATUS_PEAK, STATUS_AVG = 1, 2, 4, 8
 
+# Rails (i0, q0, i1, q1) and the number of saturated samples at a gain of 2.0. The limits are
+# 16383 and -16384, which scale to 32766 and -32768 and stay in range.
+SAT_GAIN = 2 * UNITY
+SAT_PATTERN = [
+    ([1000, -1000, 2000, -2000], 0),
+    ([100, 100, 20000, 100], 1),
+    ([20000, 100, 100, 100], 1),
+    ([20000, 100, 100, -20000], 2),
+    ([100, 100, 100, -16385], 1),
+    ([100, -16385, 100, 100], 1),
+    ([16383, -16384, 16383, -16384], 0),
+    ([16384, 16384, -16385, -16385], 2),
+]
+
 
 def pack_chain_cfg(values):
     word = 0
@@ -289,7 +303,7 @@ async def random_commits(dut):
     expected = compare(dut, stim, observed)
 
     valid_cycles = sum(e[1] for e in expected)
-    sat_count = sum(bin(e[2]).count("1") for e in expected)
+    sat_count = sum(e[2] for e in expected)
     ramping = sum(1 for e in expected if e[1] and 0 < e[4] < UNITY)
     dut._log.info("%d valid cycles, %d saturated samples, %d ramping", valid_cycles, sat_count, ramping)
     assert 0 < valid_cycles < cycles - 100, "stimulus did not mix enabled and disabled spans"
@@ -338,10 +352,49 @@ async def rounding_and_saturation(dut):
     start_g1 = head + LAT_OUT
     i0, q0, i1, q1 = fixed.unpack_pair([observed[start_g1][0]])
     assert (int(i0[0]), int(q0[0]), int(i1[0]), int(q1[0])) == (32767, -32768, 16384, -16385)
-    assert observed[start_g1][2] == 0b01
+    # Sample 0 alone saturates, then sample 1 alone
+    assert observed[start_g1][2] == 1 and observed[start_g1 + 1][2] == 1
     start_half = head + 2 * LAT_OUT
     i0, q0, i1, q1 = fixed.unpack_pair([observed[start_half][0]])
     assert (int(i0[0]), int(q0[0]), int(i1[0]), int(q1[0])) == (0, 1, -1, 2)
+
+
+def sat_schedule(first, pairs, offset=0):
+    """SAT_PATTERN from cycle first, rotated by offset: rails per input cycle, count per port clock."""
+    rails, counts = {}, {}
+    for k in range(pairs):
+        values, count = SAT_PATTERN[(k + offset) % len(SAT_PATTERN)]
+        rails[first + k] = values
+        counts[first + k + LAT_OUT] = count
+    return rails, counts
+
+
+def check_sat_model(expected, counts, label=""):
+    """The model must give the hand-worked count of every pattern clock and zero elsewhere."""
+    for m, exp in enumerate(expected):
+        assert exp[2] == counts.get(m, 0), f"{label}model gives {exp[2]} saturated samples in cycle {m}"
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def saturation_count(dut):
+    """out_sat_event is the number of saturated samples of each pair: 1 for sample 0 or sample 1 alone, 2 for both."""
+    await start(dut)
+    first = 10
+    pairs = 12 * len(SAT_PATTERN)
+    cycles = first + pairs + LAT_OUT + 4
+    # A ramp step of 300 keeps R below unity for the first 54 pattern clocks. The count is taken
+    # on y1 before the ramp, so it must not change when R reaches unity.
+    stim = constant_stream(cycles, [0, 0, 0, 0], {first: quiet_cfg(enable=1, out_gain=SAT_GAIN, out_ramp_step=300)})
+    rails, counts = sat_schedule(first, pairs)
+    for c, values in rails.items():
+        stim.rails[c] = values
+    check_sat_model([e.as_tuple() for e in stim.expected()], counts)
+
+    observed = await run(dut, stim)
+    compare(dut, stim, observed)
+
+    ramps = [observed[m][4] for m in counts]
+    assert any(0 < ramp < UNITY for ramp in ramps) and UNITY in ramps, "pattern did not span the ramp"
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")

@@ -16,10 +16,13 @@ from tb_out import (  # noqa: E402
     FAULT_BOUND,
     HALF_PS,
     OUTPUT_NAMES,
+    SAT_GAIN,
+    SAT_PATTERN,
     STATUS_FAULT,
     STATUS_AVG,
     STATUS_PEAK,
     STATUS_PIN,
+    check_sat_model,
     held_cfgs,
     latch_causes,
     marker_times,
@@ -33,6 +36,7 @@ from tb_out import (  # noqa: E402
     random_gain,
     random_rails,
     reset_pulses,
+    sat_schedule,
     toggle_pin,
 )
 
@@ -329,6 +333,37 @@ async def full_scale_blocks(dut):
         assert all(states[m][STATUS] == 0 for m in range(2 * block + 102, third_end + 2)), half
         assert states[third_end + 2][STATUS] == STATUS_FAULT | STATUS_AVG, half
         assert states[third_end + 2][FAULT_SET] == 1, half
+
+
+# Saturation count
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def wide_saturation_count(dut):
+    """Each half's out_sat_event counts the saturated samples of its own DAC port, 0 to 2 per clock."""
+    await start(dut)
+    first = 10
+    pairs = 12 * len(SAT_PATTERN)
+    cycles = first + pairs + LAT_OUT + 4
+    stim = constant_pair(cycles, {half: [0, 0, 0, 0] for half in HALVES},
+                         {first: wide_cfg(out_gain=SAT_GAIN, out_ramp_step=300)})
+    # The partner runs three steps ahead in the pattern. The two counts then differ in most
+    # clocks, and a half that counted the other's samples, or all four, is caught.
+    counts = {}
+    for half, offset in (("lead", 0), ("partner", 3)):
+        rails, counts[half] = sat_schedule(first, pairs, offset)
+        for c, values in rails.items():
+            stim.rails[half][c] = values
+    expected = stim.expected()
+    for half in HALVES:
+        check_sat_model(expected[half], counts[half], f"{half}: ")
+    assert sum(counts["lead"][m] != counts["partner"][m] for m in counts["lead"]) >= pairs // 2
+
+    observed = await run(dut, stim)
+    compare(dut, stim, observed)
+
+    ramps = [observed["lead"][m][PA_RAMP] for m in counts["lead"]]
+    assert any(0 < ramp < UNITY for ramp in ramps) and UNITY in ramps, "pattern did not span the ramp"
 
 
 # Modes
