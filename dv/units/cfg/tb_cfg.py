@@ -101,7 +101,7 @@ def random_events(rng, rate):
         for name in ["sum_sat", "clip", "hb_sat"]:
             ev[name][ch] = int(rng.random() < rate)
         for name in ["dpd_sat", "out_sat"]:
-            ev[name][ch] = rng.randrange(4) if rng.random() < rate else 0
+            ev[name][ch] = rng.randrange(3) if rng.random() < rate else 0
     return ev
 
 
@@ -118,8 +118,10 @@ def pack_events(ev):
     for name in ["clip", "hb_sat"]:
         for ch in reversed(range(MAX_CHAINS)):
             p.put(1, ev[name][ch])
+    # Saturated samples of the clock's pair, so never 3 in the two-bit field
     for name in ["dpd_sat", "out_sat"]:
         for ch in reversed(range(MAX_CHAINS)):
+            assert 0 <= ev[name][ch] <= 2, f"{name}[{ch}] driven with {ev[name][ch]}"
             p.put(2, ev[name][ch])
     return p.value
 
@@ -768,19 +770,47 @@ async def counters_and_interrupts(dut):
     assert int(dut.irq.value) == 0
     assert await bench.field("IRQ_RAW", "CAP_FAIL") == 1
 
-    # Saturation of the two-bit counters
+    # Saturation at 65535
     chain = bench.num_chains - 1
+    names = ["EVT_DPD_SAT", "EVT_OUT_SAT"]
+    for name in names:
+        assert await bench.write(name, 0, chain) == 0
     events = no_events()
-    events["dpd_sat"][chain] = 3
-    events["out_sat"][chain] = 3
+    events["dpd_sat"][chain] = 2
+    events["out_sat"][chain] = 2
     events["underflow"][chain][1] = 1
     bench.events = events
-    await bench.cycles(65535 // 3 + 5)
-    assert await bench.field("EVT_DPD_SAT", "COUNT", chain) == 0xFFFF
-    assert await bench.write("EVT_DPD_SAT", 0, chain) == 0
-    value = await bench.field("EVT_DPD_SAT", "COUNT", chain)
-    assert value == 3 * 2, f"cleared counter reads {value}"
+    await bench.cycles(65534 // 2)
+    bench.events = no_events()
+    for name in names:
+        assert await bench.field(name, "COUNT", chain) == 65534
+    bench.events = events
+    await bench.tick()
+    bench.events = no_events()
+    for name in names:
+        assert await bench.field(name, "COUNT", chain) == 0xFFFF
+    bench.events = events
+    await bench.cycles(5)
+    bench.events = no_events()
+    for name in names:
+        assert await bench.field(name, "COUNT", chain) == 0xFFFF
     assert await bench.field("IRQ_RAW", "UNDERFLOW") == 1 << (2 * chain + 1)
+
+    # A clear meeting a dpd_sat of 2 loads 2. The event is raised in the access cycle only,
+    # so the read shows the clear and nothing after it.
+    def clear_cycle_events():
+        ev = no_events()
+        if bench.phase == "access" and bench.current["write"] and bench.model.pready():
+            ev["dpd_sat"][chain] = 2
+        return ev
+
+    bench.event_source = clear_cycle_events
+    assert await bench.write("EVT_DPD_SAT", 0, chain) == 0
+    bench.event_source = None
+    bench.events = no_events()
+    value = await bench.field("EVT_DPD_SAT", "COUNT", chain)
+    assert value == 2, f"cleared counter reads {value}"
+    assert await bench.field("EVT_OUT_SAT", "COUNT", chain) == 0xFFFF
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")

@@ -352,17 +352,17 @@ async def wide_jobs_and_events(dut):
     raw = await bench.field("IRQ_RAW", "UNDERFLOW")
     assert raw & 0b1100 == 0, "partner underflow interrupt set in wide mode"
 
-    # Two halves in one clock add 2, and 3 + 3 saturations add 6
+    # Two halves in one clock add 2, and 2 + 2 saturated samples add 4
     for name in ("EVT_CLIP", "EVT_OUT_SAT"):
         assert await bench.write(name, 0, 0) == 0
     events = random_events(rng, 0.0)
     events["clip"][0] = events["clip"][1] = 1
-    events["out_sat"][0] = events["out_sat"][1] = 3
+    events["out_sat"][0] = events["out_sat"][1] = 2
     bench.events = events
     await bench.tick()
     bench.events = random_events(rng, 0.0)
     assert await bench.read("EVT_CLIP", 0) == (2, 0)
-    assert await bench.read("EVT_OUT_SAT", 0) == (6, 0)
+    assert await bench.read("EVT_OUT_SAT", 0) == (4, 0)
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
