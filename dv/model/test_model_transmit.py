@@ -269,6 +269,30 @@ def test_output_gain_and_disabled_chain():
     assert off.accepted.sum() == 0
 
 
+def test_out_sat_counts_samples():
+    """Each saturated DAC sample counts one, whichever sample of its pair it is."""
+    # Pair 0: only sample 1 clamps. Pair 1: both clamp. Pair 2: only sample 0, on the Q rail.
+    y_i = np.array([100, 20000, -20000, 16384, 0, -300])
+    y_q = np.array([0, 0, 0, 0, -16385, 0])
+    _, _, flags = transmit.apply_gain(y_i, y_q, 2 * UNITY_GAIN)
+    assert flags.tolist() == [False, True, True, True, True, False]
+
+    # A half-rate tone gives z[2n] near 0 and z[2n + 1] = +-A, so at 2.0 only sample 1 clamps
+    x = np.full(STROBES, 20000 + 0j)
+    config = one_carrier(bw_class=0, fcw=0x80000000, out_gain=2 * UNITY_GAIN)
+    result = run_chain([x, np.zeros(STROBES)], Schedule.fixed(config))
+    assert result.out_sat.shape == (6 * STROBES,)
+    assert not result.out_sat[0::2][100:].any()
+    assert result.out_sat[1::2][100:].all()
+
+    def clamps(value):
+        scaled = (value * 2 * UNITY_GAIN + 8192) >> 14
+        return not -32768 <= scaled <= 32767
+
+    plain = sum(1 for i, q in zip(result.y_i.tolist(), result.y_q.tolist()) if clamps(i) or clamps(q))
+    assert result.events()["out_sat"] == plain
+
+
 # Commits
 
 def test_commit_splits_at_sample_index():

@@ -544,3 +544,102 @@ async def image_rejection_and_nco_spurs(dut):
     reference = reference[model.dac_valid].reshape(-1)[2 * SETTLE_PAIRS : 2 * (SETTLE_PAIRS + SPECTRUM_PAIRS)]
     _, _, _, model_spur = tone_figures(reference, tone_mhz, images, hb_images, others)
     expect(abs((tone - model_spur) - sfdr) < 0.01, f"spur-free range {sfdr:.2f} dB, model {tone - model_spur:.2f} dB")
+
+
+# (i) output saturation counter
+
+SAT_AMPLITUDE = 20000
+SAT_OUT_GAIN = 0x8000
+SAT_CLOCKS = 2000
+SAT_SETTLE_CLOCKS = 100
+SAT_SAMPLES = 1200
+SAT_RECORD_CLOCKS = 3000
+HALF_RATE_FCW = 0x80000000
+
+
+def out_sat_config(nco_fcw):
+    return ChainConfig(
+        enable=True,
+        carriers=(CarrierConfig(True, 0, nco_fcw, UNITY_GAIN), CarrierConfig()),
+        out_gain=SAT_OUT_GAIN,
+    )
+
+
+def out_sat_model(stream, nco_fcw, k0, k1, strobes):
+    config = out_sat_config(nco_fcw)
+    schedule = schedule_from([(k0, config), (k1, config.with_carrier(0, enable=False))])
+    return model_chain([stream, None], schedule, strobes)
+
+
+def flags_as_number(model):
+    """What a counter that adds a pair's two sample flags as a binary number would show."""
+    flags = model.out_sat.astype(np.int64)
+    return int((flags[0::2] + 2 * flags[1::2]).sum())
+
+
+async def out_sat_counts(dut, nco_fcw, other_fcw, seed, label):
+    dfe = Dfe(dut, seed=seed)
+    await dfe.start()
+    regs = dfe.regs
+    chain = 0
+    samples = np.full(SAT_SAMPLES, SAT_AMPLITUDE + 0j)
+    stream = Stream(0, samples, np.zeros(SAT_SAMPLES, dtype=np.int64))
+
+    # The counters are not cleared, so they must hold exactly the events since reset
+    await dfe.load_streams([stream])
+    await dfe.write_chain(chain, out_sat_config(nco_fcw))
+    await dfe.start_streams([stream])
+    await dfe.record([chain], SAT_RECORD_CLOCKS, on_valid=True)
+    k0 = await dfe.commit()
+    strobe0 = dfe.first_accept(0) - 3 * k0
+
+    # Carrier off, chain still enabled
+    await dfe.harness.wait_cycles(SAT_CLOCKS)
+    await dfe.write("CH_CAR0_CTRL", regs["CH_CAR0_CTRL"].encode(enable=0, bw_class=0), chain)
+    k1 = await dfe.commit()
+    for _ in range(400):
+        if not regs["COMMIT_STATUS"].decode(await dfe.read("COMMIT_STATUS"), "BUSY"):
+            break
+        await dfe.harness.wait_cycles(8)
+    else:
+        raise DfeTestError(f"{label}: COMMIT_STATUS.BUSY still set long after the commit at strobe {k1}")
+    await dfe.harness.wait_cycles(SAT_SETTLE_CLOCKS)
+    read_cycle = dfe.harness.cycle()
+
+    # Model over the recording and past the filter tail of the second commit
+    strobes = max(k0 + SAT_RECORD_CLOCKS // 3, k1) + 40
+    model = out_sat_model(stream, nco_fcw, k0, k1, strobes)
+    expected = model.events()["out_sat"]
+    expect(expected > 0, f"{label}: the model shows no output saturation")
+    last_pair = int(np.flatnonzero(model.out_sat).max()) // 2
+    expect(not model.underflow.any(), f"{label}: the stream ran dry before the second commit")
+    expect(strobe0 + LATENCY + last_pair + SAT_SETTLE_CLOCKS <= read_cycle,
+           f"{label}: pair {last_pair} has an event but reaches the DAC port after the counter read")
+    weighted = flags_as_number(model)
+    expect(weighted != expected, f"{label}: a pair-weighted count would also give {expected}")
+    other = out_sat_model(stream, other_fcw, k0, k1, strobes).events()["out_sat"]
+    expect(other != expected, f"{label}: the other variant has the same count {expected}")
+
+    await check_event_counters(dfe, chain, model, label)
+
+    recordings = await dfe.collect([chain])
+    recording = recordings[chain]
+    expect(recording.first_cycle + len(recording.valid) > strobe0 + LATENCY + last_pair,
+           f"{label}: the recording ends before the last saturated pair")
+    compared = compare_dac(recording, model, strobe0, label=label)
+    dut._log.info(
+        f"{label}: commits at strobes {k0} and {k1}, out_sat {expected} samples "
+        f"(flags as a number {weighted}, other variant {other}), {compared} pairs bit-exact"
+    )
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def out_sat_counts_samples(dut):
+    """A tone at half the composite rate saturates only sample 1 of each pair while it plays."""
+    await out_sat_counts(dut, HALF_RATE_FCW, 0, seed=20, label="half-rate tone")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def out_sat_counts_both_samples(dut):
+    """A DC carrier saturates both samples of every pair."""
+    await out_sat_counts(dut, 0, HALF_RATE_FCW, seed=21, label="DC carrier")

@@ -18,6 +18,8 @@ TRANSMIT = [
     "layout_change",
     "quick_commits_dr3",
     "image_rejection_and_nco_spurs",
+    "out_sat_counts_samples",
+    "out_sat_counts_both_samples",
 ]
 
 CONTROL = [
