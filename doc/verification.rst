@@ -51,9 +51,6 @@ Where the specification leaves a choice, we took the readings below.
   commit and not both before it, so enabling the chain also restarts the NCO phase.
 * The predistorter settings (bank, branch enables, cross-term delays and bypass) all apply per
   pair, like the bank, and an actuator output in bypass never counts as saturated.
-* The output stage of a disabled chain still counts ``out_sat`` on the value it computes, while
-  its data are forced to zero. The DUC inputs of a disabled chain are zero, so this can only
-  happen on filter tails right after the chain is switched off.
 * A waiting APB transfer completes in the second cycle out of reset (cycle 1), because
   ``pready`` is low in cycle 0. Interface (section Reset) and Configuration unit (section APB
   access) agree on this, and the tests check it.

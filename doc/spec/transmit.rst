@@ -224,8 +224,9 @@ gain and then by the ramp gain:
 G is the chain's output gain in unsigned Q2.14, and R(t) is the ramp gain, from 0 to 16384,
 of the clock t in which the pair is at the DAC port. With R(t) = 16384 the result is y = y1
 exactly. Each output sample where either rail of y1 saturates adds one to the chain's
-``out_sat`` event. A chain that is disabled for a pair drives zero data with ``dac_valid``
-low in that clock, and an enabled chain drives ``dac_valid`` high on every clock. Every
+``out_sat`` event. A chain that is disabled for a pair has y1 = 0, so the pair counts no
+saturation, and it drives zero data with ``dac_valid`` low in that clock. An enabled chain
+drives ``dac_valid`` high on every clock. Every
 field used below (G, ``ramp_step``, ``protect_enable``, ``peak_threshold``,
 ``avg_threshold`` and ``avg_window_log2``) is taken from the configuration that applies to
 the pair concerned.
@@ -252,7 +253,7 @@ Ramp gain
 
 Sample power
     The power of a sample is ``p = y1_I^2 + y1_Q^2``, taken on y1 before the ramp gain, as
-    an unsigned value of at most 2^31. A disabled chain has y1 = 0.
+    an unsigned value of at most 2^31.
 
 Peak detector
     A pair has a peak event when ``protect_enable`` is set and either of its samples has

@@ -1,5 +1,7 @@
 """Checks of the transmit model against properties stated in the specification."""
 
+from dataclasses import replace
+
 import numpy as np
 import pytest
 from scipy import signal
@@ -17,7 +19,7 @@ from mtp_model import (
     stimulus,
     tables,
 )
-from mtp_model import transmit
+from mtp_model import cfr, transmit
 
 STROBES = 3000
 
@@ -291,6 +293,31 @@ def test_out_sat_counts_samples():
 
     plain = sum(1 for i, q in zip(result.y_i.tolist(), result.y_q.tolist()) if clamps(i) or clamps(q))
     assert result.events()["out_sat"] == plain
+
+
+def test_out_sat_stops_with_chain_disable():
+    """Pairs of a disabled chain count no out_sat, even while the filter tail still reaches y."""
+    x = np.full(STROBES, 20000 + 0j)
+    enabled = one_carrier(bw_class=0, out_gain=2 * UNITY_GAIN)
+    k1 = 1000
+    schedule = Schedule([(0, enabled), (k1, replace(enabled, enable=False))])
+    result = run_chain([x, np.zeros(STROBES)], schedule)
+    start = 3 * k1
+
+    # DC at 2.0 clamps both samples of every settled pair before the disable
+    assert result.out_sat[200 : 2 * start].all()
+    assert result.dac_valid[:start].sum() == start
+
+    # The tail still saturates y1, but the disabled pairs count nothing
+    _, _, unmasked = transmit.apply_gain(result.y_i, result.y_q, 2 * UNITY_GAIN)
+    assert unmasked[2 * start :].any()
+    assert not result.out_sat[2 * start :].any()
+    assert not result.dac_valid[start:].any() and not result.dac_i[2 * start :].any()
+    assert result.events()["out_sat"] == int(unmasked[: 2 * start].sum())
+
+    # The CFR path applies the same mask
+    with_cfr = cfr.run_chain_cfr([x, np.zeros(STROBES)], schedule, np.zeros((2, 255, 2)))
+    assert np.array_equal(with_cfr.chain.out_sat, result.out_sat)
 
 
 # Commits

@@ -1,5 +1,7 @@
 """Top-level transmit tests: DAC output against the model, commits, underflow and latency."""
 
+from dataclasses import replace
+
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge
@@ -17,6 +19,7 @@ from mtp_model import (
     random_lut,
     stimulus,
 )
+from mtp_model.transmit import apply_gain
 
 BACKOFF_DB = 15.0
 CARRIER_BW_MHZ = {0: 20, 1: 40, 2: 60, 3: 100}
@@ -565,9 +568,16 @@ def out_sat_config(nco_fcw):
     )
 
 
-def out_sat_model(stream, nco_fcw, k0, k1, strobes):
+def out_sat_stop(config, disable_chain):
+    """The second commit: carrier 0 off, or the whole chain off with the gain kept."""
+    if disable_chain:
+        return replace(config, enable=False)
+    return config.with_carrier(0, enable=False)
+
+
+def out_sat_model(stream, nco_fcw, k0, k1, strobes, disable_chain=False):
     config = out_sat_config(nco_fcw)
-    schedule = schedule_from([(k0, config), (k1, config.with_carrier(0, enable=False))])
+    schedule = schedule_from([(k0, config), (k1, out_sat_stop(config, disable_chain))])
     return model_chain([stream, None], schedule, strobes)
 
 
@@ -577,7 +587,21 @@ def flags_as_number(model):
     return int((flags[0::2] + 2 * flags[1::2]).sum())
 
 
-async def out_sat_counts(dut, nco_fcw, other_fcw, seed, label):
+def unmasked_out_sat(model):
+    """Saturation flags of y1 on every sample, whether the chain is enabled or not.
+
+    Both commits keep SAT_OUT_GAIN, and y is zero before the first one.
+    """
+    _, _, flags = apply_gain(model.y_i, model.y_q, SAT_OUT_GAIN)
+    return flags
+
+
+async def out_sat_run(dut, nco_fcw, seed, label, disable_chain=False):
+    """Play the saturating stream, stop it with a second commit and wait until the counter has settled.
+
+    Returns the environment, the stream, both commit strobes, the cycle of strobe 0 and
+    the cycle before the counters are read.
+    """
     dfe = Dfe(dut, seed=seed)
     await dfe.start()
     regs = dfe.regs
@@ -593,9 +617,12 @@ async def out_sat_counts(dut, nco_fcw, other_fcw, seed, label):
     k0 = await dfe.commit()
     strobe0 = dfe.first_accept(0) - 3 * k0
 
-    # Carrier off, chain still enabled
+    # Second commit, other shadow registers unchanged
     await dfe.harness.wait_cycles(SAT_CLOCKS)
-    await dfe.write("CH_CAR0_CTRL", regs["CH_CAR0_CTRL"].encode(enable=0, bw_class=0), chain)
+    if disable_chain:
+        await dfe.write("CH_CTRL", regs["CH_CTRL"].encode(enable=0), chain)
+    else:
+        await dfe.write("CH_CAR0_CTRL", regs["CH_CAR0_CTRL"].encode(enable=0, bw_class=0), chain)
     k1 = await dfe.commit()
     for _ in range(400):
         if not regs["COMMIT_STATUS"].decode(await dfe.read("COMMIT_STATUS"), "BUSY"):
@@ -604,21 +631,21 @@ async def out_sat_counts(dut, nco_fcw, other_fcw, seed, label):
     else:
         raise DfeTestError(f"{label}: COMMIT_STATUS.BUSY still set long after the commit at strobe {k1}")
     await dfe.harness.wait_cycles(SAT_SETTLE_CLOCKS)
-    read_cycle = dfe.harness.cycle()
+    return dfe, stream, k0, k1, strobe0, dfe.harness.cycle()
 
-    # Model over the recording and past the filter tail of the second commit
-    strobes = max(k0 + SAT_RECORD_CLOCKS // 3, k1) + 40
-    model = out_sat_model(stream, nco_fcw, k0, k1, strobes)
-    expected = model.events()["out_sat"]
-    expect(expected > 0, f"{label}: the model shows no output saturation")
-    last_pair = int(np.flatnonzero(model.out_sat).max()) // 2
+
+def out_sat_strobes(k0, k1):
+    """Strobes to model, past the recording and the filter tail of the second commit."""
+    return max(k0 + SAT_RECORD_CLOCKS // 3, k1) + 40
+
+
+async def out_sat_check(dfe, model, strobe0, read_cycle, label):
+    """Counters and DAC output against the model, once every sample that saturates y1 has passed the port."""
+    chain = 0
     expect(not model.underflow.any(), f"{label}: the stream ran dry before the second commit")
+    last_pair = int(np.flatnonzero(unmasked_out_sat(model)).max()) // 2
     expect(strobe0 + LATENCY + last_pair + SAT_SETTLE_CLOCKS <= read_cycle,
-           f"{label}: pair {last_pair} has an event but reaches the DAC port after the counter read")
-    weighted = flags_as_number(model)
-    expect(weighted != expected, f"{label}: a pair-weighted count would also give {expected}")
-    other = out_sat_model(stream, other_fcw, k0, k1, strobes).events()["out_sat"]
-    expect(other != expected, f"{label}: the other variant has the same count {expected}")
+           f"{label}: pair {last_pair} saturates y1 but reaches the DAC port after the counter read")
 
     await check_event_counters(dfe, chain, model, label)
 
@@ -626,7 +653,21 @@ async def out_sat_counts(dut, nco_fcw, other_fcw, seed, label):
     recording = recordings[chain]
     expect(recording.first_cycle + len(recording.valid) > strobe0 + LATENCY + last_pair,
            f"{label}: the recording ends before the last saturated pair")
-    compared = compare_dac(recording, model, strobe0, label=label)
+    return compare_dac(recording, model, strobe0, label=label)
+
+
+async def out_sat_counts(dut, nco_fcw, other_fcw, seed, label):
+    dfe, stream, k0, k1, strobe0, read_cycle = await out_sat_run(dut, nco_fcw, seed, label)
+    strobes = out_sat_strobes(k0, k1)
+    model = out_sat_model(stream, nco_fcw, k0, k1, strobes)
+    expected = model.events()["out_sat"]
+    expect(expected > 0, f"{label}: the model shows no output saturation")
+    weighted = flags_as_number(model)
+    expect(weighted != expected, f"{label}: a pair-weighted count would also give {expected}")
+    other = out_sat_model(stream, other_fcw, k0, k1, strobes).events()["out_sat"]
+    expect(other != expected, f"{label}: the other variant has the same count {expected}")
+
+    compared = await out_sat_check(dfe, model, strobe0, read_cycle, label)
     dut._log.info(
         f"{label}: commits at strobes {k0} and {k1}, out_sat {expected} samples "
         f"(flags as a number {weighted}, other variant {other}), {compared} pairs bit-exact"
@@ -643,3 +684,24 @@ async def out_sat_counts_samples(dut):
 async def out_sat_counts_both_samples(dut):
     """A DC carrier saturates both samples of every pair."""
     await out_sat_counts(dut, 0, HALF_RATE_FCW, seed=21, label="DC carrier")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def out_sat_after_chain_disable(dut):
+    """The filter tail after a commit that disables the chain still saturates y, but counts no out_sat."""
+    label = "chain disable"
+    dfe, stream, k0, k1, strobe0, read_cycle = await out_sat_run(dut, 0, seed=22, label=label, disable_chain=True)
+    model = out_sat_model(stream, 0, k0, k1, out_sat_strobes(k0, k1), disable_chain=True)
+
+    # A counter that ignored the enable would count the tail pairs from 3 * k1 on
+    expected = model.events()["out_sat"]
+    unmasked = int(unmasked_out_sat(model).sum())
+    expect(expected > 0, f"{label}: the model shows no output saturation")
+    expect(unmasked != expected, f"{label}: the disabled pairs saturate no sample, so the case shows nothing")
+    expect(not model.dac_valid[3 * k1 :].any(), f"{label}: the model keeps dac_valid high after the disable")
+
+    compared = await out_sat_check(dfe, model, strobe0, read_cycle, label)
+    dut._log.info(
+        f"{label}: commits at strobes {k0} and {k1}, out_sat {expected} samples "
+        f"({unmasked - expected} more in the disabled pairs if unmasked), {compared} pairs bit-exact"
+    )

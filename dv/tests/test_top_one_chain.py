@@ -18,6 +18,7 @@ CASES = [
     ("tb_transmit", "one_carrier_identity_lut"),
     ("tb_transmit", "out_sat_counts_samples"),
     ("tb_transmit", "out_sat_counts_both_samples"),
+    ("tb_transmit", "out_sat_after_chain_disable"),
     ("tb_control", "reset_mid_traffic"),
     ("tb_one_chain", "reset_mid_traffic_then_first_cycle_write"),
     ("tb_one_chain", "capture_loopback_export"),

@@ -20,6 +20,7 @@ TRANSMIT = [
     "image_rejection_and_nco_spurs",
     "out_sat_counts_samples",
     "out_sat_counts_both_samples",
+    "out_sat_after_chain_disable",
 ]
 
 CONTROL = [

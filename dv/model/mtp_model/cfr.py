@@ -331,7 +331,7 @@ def apply_to_chain(result, schedule, pulses, lut=None):
         dpd_sat=dpd_sat,
         dac_i=np.where(enabled, o_i, 0),
         dac_q=np.where(enabled, o_q, 0),
-        out_sat=out_sat,
+        out_sat=out_sat & enabled,
     )
     return CfrChain(chain, cfr)
 

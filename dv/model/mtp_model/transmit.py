@@ -297,6 +297,7 @@ def run_chain(carriers, schedule, lut=None, valid=None):
     enabled = schedule.field(lambda c: c.enable, pair_of_sample).astype(bool)
     dac_i = np.where(enabled, o_i, 0)
     dac_q = np.where(enabled, o_q, 0)
+    out_sat = out_sat & enabled
     dac_valid = schedule.field(lambda c: c.enable, segment).astype(bool)
 
     return ChainResult(
