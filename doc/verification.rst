@@ -123,7 +123,7 @@ checked against the rule of Configuration unit, section Commit, so its stamp mus
 strobe at least two cycles after the commit write and at least 233 strobes after the previous
 marker. The transmit tests clear the event counters once the pipeline has run a full latency
 after reset and then compare them with the model's events, and the register tests check the
-counters before that.
+counters before that. The three ``out_sat`` cases keep every count from reset instead.
 
 ===================================  ==========================================================
 test                                 check
@@ -145,6 +145,12 @@ test                                 check
                                      commit while B is pending, B exactly 233 strobes after A
 ``image_rejection_and_nco_spurs``    a tone on the DAC output against the stated class 3 and
                                      half-band rejection figures
+``out_sat_counts_samples``           a tone at half the composite rate and an output gain of
+                                     2.0 saturate sample 1 of each pair alone: EVT_OUT_SAT
+                                     equal to the model's count of saturated samples
+``out_sat_counts_both_samples``      the same with a DC carrier, which saturates both samples
+``out_sat_after_chain_disable``      the DC carrier with the chain disabled behind it: the
+                                     filter tail after the disabling commit counts nothing
 ``register_reset_values``            every register of every chain against the header
 ``register_access_types``            RW read-back and byte enables, RO, WO, WC and W1C
 ``unmapped_and_read_only_errors``    PSLVERR and no effect on unmapped and read-only addresses
@@ -606,10 +612,10 @@ One-chain build
 ---------------
 
 ``dv/tests/test_top_one_chain.py`` runs the reduced build (``NumChains`` = 1) under the same
-harness. It reuses the register, reset and one-carrier transmit tests, and adds checks that
-the registers of chains 1 to 3 are unmapped, that an import to an absent chain is refused,
-that only chain 0's underflow bits can set, that a write in the first cycle out of reset
-lands, and a capture of chain 0 exported over AXI and compared with the capture model.
+harness. It reuses the register, reset, one-carrier and ``out_sat`` transmit tests, and adds
+checks that the registers of chains 1 to 3 are unmapped, that an import to an absent chain is
+refused, that only chain 0's underflow bits can set, that a write in the first cycle out of
+reset lands, and a capture of chain 0 exported over AXI and compared with the capture model.
 
 Wide pairs
 ----------
