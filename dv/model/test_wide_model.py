@@ -462,6 +462,48 @@ def test_wide_events_count_both_lanes_once():
     assert events["sum_sat"] == int(result.sum_sat.sum()) and result.sum_sat[1::2].any()
 
 
+def test_wide_out_sat_counts_saturated_samples():
+    """Impulses of 20000 into the half-band with a gain of 2.0: out_sat counts each saturated DAC sample once.
+
+    An impulse at composite sample w comes out unfiltered as z[2w + 9] and saturates it. A lone
+    impulse reaches an even sample through one tap of at most 20224, which stays below 16385,
+    but two adjacent impulses meet the two centre taps together in z[2w + 10] and saturate it
+    too. The saturated samples and their ports in clock m = v // 4 are then:
+
+    ========  =====  ======================================  =========================
+    w         rail   saturated v                             clock m, port samples
+    ========  =====  ======================================  =========================
+    40        I      89                                      22: lead s1
+    81        Q      171                                     42: partner s1
+    119, 120  I      247, 248, 249                           61: partner s1, 62: lead s0 and s1
+    200, 201  I      409, 410, 411                           102: lead s1, partner s0 and s1
+    ========  =====  ======================================  =========================
+    """
+    even_taps = tables.load()["hb"][0::2]
+    assert sorted(even_taps)[-2:] == [20224, 20224] and even_taps[4] == even_taps[5]
+
+    clocks = 160
+    s_i = np.zeros(2 * clocks, dtype=np.int64)
+    s_q = np.zeros(2 * clocks, dtype=np.int64)
+    s_i[[40, 119, 120, 200, 201]] = 20000
+    s_q[81] = -20000
+    config = ChainConfig(enable=True, wide=True, out_gain=32767)
+    back = wide.wide_back_end(s_i, s_q, Schedule.fixed(config))
+    out_sat = back[8]
+    assert np.flatnonzero(out_sat).tolist() == [89, 171, 247, 248, 249, 409, 410, 411]
+
+    # Lead and partner add their own saturated samples, and the lead counts both
+    per_port = out_sat.reshape(-1, 4)
+    lead = per_port[:, :2].sum(axis=1)
+    partner = per_port[:, 2:].sum(axis=1)
+    assert {m: (int(lead[m]), int(partner[m])) for m in np.flatnonzero(lead + partner)} == {
+        22: (1, 0), 42: (0, 1), 61: (0, 1), 62: (2, 0), 102: (1, 2)}
+    from dataclasses import replace
+
+    quiet = wide.run_wide_chain([np.zeros(clocks // 3)] * 2, Schedule.fixed(config))
+    assert replace(quiet, out_sat=out_sat).events()["out_sat"] == 8
+
+
 def test_average_block_across_a_mode_change():
     """A block that spans the change sums the partner only in wide clocks and shifts by the end clock's mode."""
     from mtp_model.protect import run_protect

@@ -1596,6 +1596,60 @@ async def wide_lead_adapt_refused_w6(dut):
     bench.log(f"refusals {outcomes}; {compared} clocks bit-exact across the refused and the accepted commit")
 
 
+# Output saturation counted per sample
+
+# A constant carrier mixed to just above 184.32 MHz makes a tone near an eighth of the DAC
+# rate whose phase creeps by about 0.9 degrees a clock. With a gain of 2.0 a sample saturates
+# while its larger rail is within about 32 degrees of an axis, so as the phase creeps each
+# port sees clocks with s0 alone, s1 alone and both samples saturated.
+SAT_FCW = 0x401B0000
+SAT_LEVEL = 19300
+SAT_STROBES = 1200
+OUT_GAIN_TWO = 32767
+
+
+def saturation_kinds(port):
+    """Clocks of one DAC port with only s0, only s1 and both samples saturated."""
+    s0, s1 = port[:, 0], port[:, 1]
+    return {"s0": int((s0 & ~s1).sum()), "s1": int((s1 & ~s0).sum()), "both": int((s0 & s1).sum())}
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def wide_out_sat_counts_samples(dut):
+    """EVT_OUT_SAT of the lead counts every saturated sample of both DAC ports once, and the partner's stays 0."""
+    bench = WideBench(dut, seed=81)
+    await bench.start()
+    lead = 0
+    await bench.enter_mode(1)
+    stream = Stream(2 * lead, np.full(SAT_STROBES, SAT_LEVEL + 0j), np.zeros(SAT_STROBES, dtype=np.int64))
+    config = ChainConfig(enable=True, wide=True, out_gain=OUT_GAIN_TWO,
+                         carriers=(CarrierConfig(True, 3, SAT_FCW, UNITY_GAIN), CarrierConfig()))
+    k0, strobe0 = await bench.play([lead, lead + 1], {lead: config}, {lead: [stream]}, 3 * SAT_STROBES - 3)
+    recording = await wide.collect_wide(bench.dfe, lead)
+    model = wide.model_wide([stream, None], schedule_from([(k0, config)]), k0 + SAT_STROBES + 300)
+    compared = wide.compare_wide(recording, model.quads, model.valid, strobe0, label="output saturation")
+
+    # Stimulus check
+    saturated = model.result.out_sat.reshape(-1, wide.SAMPLES_PER_CLOCK)
+    kinds = {"lead": saturation_kinds(saturated[:, :2]), "partner": saturation_kinds(saturated[:, 2:])}
+    expect(all(min(port.values()) > 0 for port in kinds.values()),
+           f"the tone misses a kind of clock on a port: {kinds}")
+    count = int(saturated.sum())
+    # A counter that added each port's {s1, s0} flags as a number would read this instead
+    as_number = int((saturated[:, 0::2] + 2 * saturated[:, 1::2]).sum())
+    expect(0 < count < 0xFFFF and as_number != count,
+           f"{count} saturated samples and {as_number} as flag numbers do not tell the two counts apart")
+
+    # The tail of the last samples reaches the port after the recording ends
+    last = int(np.flatnonzero(saturated.any(axis=1)).max())
+    expect(last < len(saturated) - 300, f"saturation in model clock {last}, too close to the end of the model")
+    while bench.harness.cycle() < strobe0 + LATENCY + last + 64:
+        await bench.harness.wait_cycles(64)
+    seen = await check_counters(bench.dfe, lead, model.events(), "output saturation")
+    bench.log(f"{compared} clocks bit-exact; {count} saturated samples up to model clock {last} ({as_number} as "
+              f"flag numbers), clocks per kind {kinds}; counters {seen}")
+
+
 # Smoke case of the integrated top: CFR off, predistorter bypassed
 
 FS_WIDE = 737.28e6

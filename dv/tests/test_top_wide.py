@@ -28,6 +28,7 @@ TWO_CHAINS = [
     "window_zero_w8",
     "wide_pulse_halves_w10",
     "wide_lead_adapt_refused_w6",
+    "wide_out_sat_counts_samples",
 ]
 FOUR_CHAINS = [
     "mixed_pairs_latency",
