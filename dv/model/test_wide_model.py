@@ -504,6 +504,26 @@ def test_wide_out_sat_counts_saturated_samples():
     assert replace(quiet, out_sat=out_sat).events()["out_sat"] == 8
 
 
+def test_wide_out_sat_stops_with_chain_disable():
+    """Samples of a disabled wide chain count no out_sat, even where y1 still saturates."""
+    strobes = 200
+    k1 = 120
+    c_i = np.full(wide.RATIO * strobes, 20000, dtype=np.int64)
+    c_q = np.zeros_like(c_i)
+    enabled = ChainConfig(enable=True, wide=True, out_gain=2 * UNITY_GAIN)
+    schedule = Schedule([(0, enabled), (k1, ChainConfig(enable=False, wide=True, out_gain=2 * UNITY_GAIN))])
+    back = wide.wide_back_end(c_i, c_q, schedule)
+    y_i, y_q, out_sat = back[3], back[4], back[8]
+    start = 2 * wide.RATIO * k1
+
+    # DC at 2.0 clamps every settled sample, and y1 still clamps after the disable
+    _, _, unmasked = transmit.apply_gain(y_i, y_q, 2 * UNITY_GAIN)
+    assert out_sat[100:start].all()
+    assert unmasked[start:].any()
+    assert not out_sat[start:].any()
+    assert not back[6][start:].any() and not back[7][start:].any()
+
+
 def test_average_block_across_a_mode_change():
     """A block that spans the change sums the partner only in wide clocks and shifts by the end clock's mode."""
     from mtp_model.protect import run_protect

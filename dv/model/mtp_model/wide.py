@@ -191,7 +191,7 @@ def wide_back_end(c_i, c_q, schedule, lut=None):
     out_gain = field(lambda c: c.out_gain, segment)
     o_i, o_q, out_sat = apply_gain(y_i, y_q, out_gain)
     enabled = field(lambda c: c.enable, segment).astype(bool)
-    return z_i, z_q, hb_sat, y_i, y_q, dpd_sat, np.where(enabled, o_i, 0), np.where(enabled, o_q, 0), out_sat
+    return z_i, z_q, hb_sat, y_i, y_q, dpd_sat, np.where(enabled, o_i, 0), np.where(enabled, o_q, 0), out_sat & enabled
 
 
 def run_wide_chain(carriers, schedule, lut=None, valid=None, pulses=None):
