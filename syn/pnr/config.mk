@@ -81,10 +81,10 @@ ifeq ($(UNIT),align_control)
   export CORE_UTILIZATION = 22
 endif
 
-# The first fp_i2f layout missed hold by 0.5 ps at WC on an input port, because
-# the final extraction came out slightly faster than the estimate that the hold
-# repair had brought to zero. The repair now aims for 10 ps.
-ifeq ($(UNIT),fp_i2f)
+# The first fp_i2f and dpd_hb layouts missed hold by 0.5 and 1.8 ps at WC on input
+# ports, because the final extraction came out slightly faster than the estimate
+# that the hold repair had brought to zero. The repair now aims for 10 ps.
+ifneq ($(filter fp_i2f dpd_hb,$(UNIT)),)
   export HOLD_SLACK_MARGIN = 10
 endif
 
