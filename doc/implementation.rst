@@ -89,8 +89,8 @@ top-level wiring. The partner's forms (``Partner`` = 1) of the CFR and the DUC w
 They use the same logic with the other lane's window slots, table phases and start offset.
 Paths between the register file and the units, such as ``cfg`` into the DUC's coefficient
 select or the manager's bank write-back into the commit check, are paths between units, which
-only ``make synth`` times, and it has not been run on the mode. The CFR took about an hour to
-synthesize on the shared machine, and the DUC about half an hour.
+only ``make synth`` times (section Timing below). The CFR took about an hour to synthesize
+on the shared machine, and the DUC about half an hour.
 
 Cells and area
 ~~~~~~~~~~~~~~
@@ -113,174 +113,173 @@ distinct parts once.
      - one chain
      - 189
      - 0
-     - 24.7
+     - 24.6
      - 1
    * - top level
      - four chains
-     - 237
+     - 543
      - 0
-     - 33.1
+     - 59.6
      - 1
    * - chain (wrapper only)
      - both
      - 0
      - 0
      - 0.0
-     - 1
+     - 0
    * - DUC, per chain (shell, two carriers, four filter rails)
      - both
-     - 171,931
+     - 172,836
      - 0
-     - 20,806.2
-     - 207
+     - 20,933.0
+     - 128
    * - DUC carrier, one of two, without its rails
      - both
-     - 19,883
+     - 20,663
      - 0
-     - 2,475.5
-     - 106
+     - 2,557.6
+     - 57
    * - DUC filter rail, one of four
      - both
-     - 32,902
+     - 32,739
      - 0
-     - 3,942.5
-     - 99
+     - 3,932.9
+     - 70
    * - CFR, per chain (shell and 24 generators)
      - both
-     - 374,917
+     - 416,537
      - 9
-     - 60,515.4
-     - 503
+     - 66,362.9
+     - 513
    * - CFR generator, one of 24 (eight forms)
      - both
-     - 11,370 to 11,587
+     - 11,651 to 12,204
      - 0
-     - 1,432.2 to 1,470.6
-     - 30 to 40 each
+     - 1,485.7 to 1,549.9
+     - 20 to 36 each
    * - DPD, per chain (shell and eight branches)
      - both
-     - 420,533
+     - 423,094
      - 0
-     - 53,405.0
-     - 152
+     - 53,853.7
+     - 135
    * - DPD branch, one of eight
      - both
      - 49,008
      - 0
      - 6,103.6
-     - 88
+     - 57
    * - OUT, per chain
      - both
-     - 23,083
+     - 22,975
      - 0
-     - 2,803.0
-     - 106
+     - 2,816.3
+     - 61
    * - CFG
      - one chain
-     - 27,184
+     - 27,982
      - 0
-     - 4,134.9
-     - 40
+     - 4,252.3
+     - 32
    * - CFG
      - four chains
-     - 35,782
+     - 39,168
      - 0
-     - 5,235.3
-     - 57
+     - 5,615.7
+     - 56
    * - OBS
      - one chain
-     - 30,318
+     - 30,946
      - 0
-     - 3,989.9
-     - 150
+     - 4,067.0
+     - 60
    * - OBS
      - four chains
-     - 31,158
+     - 31,220
      - 0
-     - 4,082.8
-     - 75
+     - 4,096.1
+     - 61
    * - CAP
      - both
      - 23,208
      - 8
      - 25,411.9
-     - 30
+     - 11
    * - DMA
      - one chain
      - 11,778
      - 0
      - 1,682.4
-     - 18
+     - 7
    * - DMA
      - four chains
      - 11,706
      - 0
      - 1,679.6
-     - 13
+     - 7
    * - COEF
      - one chain
-     - 38,714
+     - 38,580
      - 4
-     - 6,345.8
-     - 65
+     - 6,346.1
+     - 54
    * - COEF
      - four chains
-     - 43,124
+     - 43,554
      - 4
-     - 6,815.4
-     - 71
+     - 6,844.5
+     - 90
    * - time alignment (shell and 16 correlator lanes)
      - both
-     - 319,223
+     - 315,453
      - 0
-     - 39,676.3
-     - 940
+     - 39,217.2
+     - 451
    * - correlator lane, one of 16
      - both
-     - 10,922
+     - 10,703
      - 0
-     - 1,329.7
-     - 47
+     - 1,304.9
+     - 23
    * - adaptation engine (shell and 16 Gram lanes)
      - both
-     - 572,482
+     - 575,652
      - 6
-     - 73,668.2
-     - 522
+     - 74,095.1
+     - 509
    * - Gram lane, one of 16
      - both
      - 24,190
      - 0
      - 2,997.6
-     - 55
+     - 45
    * - **total**
      - one chain
-     - 2,013,560
+     - 2,059,230
      - 27
-     - 292,463.6
-     - 2,735
+     - 299,062.5
+     - 1,962
    * - **total**
      - four chains
-     - 4,998,776
+     - 5,182,272
      - 54
-     - 706,720.9
-     - 2,677
+     - 732,883.5
+     - 2,023
 
 
-Release 1.0 took 22,485 s of synthesis for the one-chain build with only the DPD branches as
-parts. A one-chain run from an empty cache took 1,511 s to its netlist (with a longer list of
-parts than the one kept, measured by ``syn/synth.sh`` alone), and the timing of the linked
-netlist 123 s and 5.8 GB. The one-chain build has 6.0% more cells than in release 1.0, mostly in time
-alignment (72,600 cells of the normalized fine search and its energy sums), the engine
-(27,400) and COEF (7,700), where the RTL changed. The CFR grew by 12,300 cells (3.4%) with
-unchanged RTL, probably through the generator boundaries, although OUT, with unchanged RTL
-and no parts, also differs from release 1.0 by 500 cells (2%).
+The figures are those of the current RTL, with the 400 MHz mode. ``make synth`` ran from an
+empty cache with two module runs at a time (``SYNTH_JOBS`` = 2), on a machine shared with two
+layout runs and tests. The four-chain build synthesized every module, and the one-chain build
+then reused all of them except its own CFG, OBS, DMA, COEF and top level. Release 1.0 took
+22,485 s of synthesis for the one-chain build with only the DPD branches as parts.
 
-The figures are those of the RTL of this release. The fixes after the review before release
-1.1 changed only CFG, COEF and the top level, so ``make synth`` synthesized those three again
-from the cache (135 s for the one-chain build and 174 s for the four-chain build) and linked
-them with the other modules unchanged. The one-chain build then had 786 cells fewer than
-before the fixes, 276 of them in CFG and 510 in COEF.
+Against release 1.1 (2,013,560 and 4,998,776 cells) the one-chain build has 45,670 cells
+more (2.3%). Most of them are in the CFR (41,620 more), whose pulse length per bank, peak
+queue and two-lane qualifier came with the mode. The DPD grew by 2,561, the engine by 3,170
+(the NMSE task's new standard error), and CFG and the DUC by 798 and 905. Time alignment and
+OBS, whose RTL did not change, came out 3,770 cells smaller and 628 larger, which gives an
+idea of the spread from one synthesis to the next. The four-chain top level has 543 cells
+against 237, for the pairing of the two halves.
 
 Timing
 ~~~~~~
@@ -296,26 +295,29 @@ Timing
    * - one chain
      - 0.0
      - 0.0
-     - 680.3 (met)
-     - ``u_align/u_stream.read_ptr_q[1]`` to ``u_adapt/u_basis.u_mag.square_q_q[30]``
+     - 811.5 (met)
+     - ``u_adapt/u_norm.walk_q`` to ``u_adapt/u_gram.g_lane[0].u_lane/acc_im_hi_q[2][23]``
    * - four chains
      - 0.0
      - 0.0
-     - 680.3 (met)
-     - ``u_align/u_stream.read_ptr_q[1]`` to ``u_adapt/u_basis.u_mag.square_q_q[30]``
+     - 677.0 (met)
+     - ``u_cfg/u_commit.cfg_q[1468]`` to ``g_chain[3].u_chain/u_cfr/g_stage[0].u_stage.u_peak.thr_square_q[30]``
 
 
-The six worst paths of the one-chain build run from the read pointer of the alignment stream
-through a few gates into the magnitude squares of the engine's basis generator (680.3 to
-796.7 ps), as in release 1.0. These are paths between units, which ``make timing`` cannot see.
-Next come paths from the normalizer's walk counter into the Gram lanes (811.5 ps). All 200
-reported endpoints are in the engine or lead into it, so every other endpoint has at least
-811.5 ps. No data path of either build fails, so no RTL was changed. The four-chain build has
-the same 200 worst endpoints, because the chain units meet with more slack than the shared
-units that both builds contain. Its linked netlist of about five million cells was timed
-apart from its synthesis (``make synth TIMING_ONLY=1``, on the netlists already written), in
-255 s on the RTL of this release (413 s before the last fixes, on a busier machine), and
-OpenSTA then held most of the machine's free memory.
+All 200 reported endpoints of the one-chain build run from the normalizer's walk counter into
+the Gram lanes (811.5 to 811.6 ps), so every other endpoint has at least 811.5 ps. The paths
+from the alignment stream into the basis generator, which led in release 1.1 with 680.3 ps,
+are no longer among them. In the four-chain build the ten worst paths run from one bit of the
+committed configuration of chain 1 or chain 3 into the threshold squares of that chain's CFR
+peak engines (677.0 to 776.5 ps). Chains 1 and 3 are the partners of the two pairs, and the
+one-chain build has no partner. These paths cross from ``cfg`` into the units, so only
+``make synth`` times them. No data path of either build fails, so no RTL was changed.
+
+The first four-chain timing of ``make synth`` was stopped by the kernel for memory, because
+two layouts and tests shared the machine. So the linked netlist of 5.2 million cells was
+timed again on its own, with ``syn/synth.sh`` and ``FILELIST=mtp_dfe TIMING_ONLY=1`` on the
+netlists already written, in 212 s at a peak of 14.7 GB. The one-chain build was timed within
+``make synth`` (219 s for its run).
 
 Reset nets
 ~~~~~~~~~~
@@ -335,19 +337,19 @@ here.
      - 25
    * - chain leaf 0
      - DUC of chain 0
-     - 1,631
+     - 1,633
    * - chain leaf 1
      - CFR of chain 0
-     - 4,277
+     - 7,150
    * - chain leaf 2
      - DPD of chain 0
-     - 1,155
+     - 1,627
    * - chain leaf 3
      - OUT of chain 0
-     - 986
+     - 985
    * - unit leaf 0
      - CFG
-     - 4,528
+     - 4,649
    * - unit leaf 1
      - OBS
      - 453
@@ -362,10 +364,10 @@ here.
      - 993
    * - unit leaf 5
      - adaptation engine
-     - 377
+     - 381
    * - unit leaf 6
      - COEF
-     - 1,791
+     - 1,803
    * - unit leaf 7
      - top level
      - 4
@@ -373,7 +375,7 @@ here.
 
 The two synchronizer flops, the branch flops and chain leaves 4 and 5 drive data pins only
 (between 1 and 9 each), and no net drives both reset and data pins. The largest nets are
-unit leaf 0 (4,528 pins in the CFG) and chain leaf 1 (4,277 pins in the CFR), which layout
+chain leaf 1 (7,150 pins in the CFR) and unit leaf 0 (4,649 pins in the CFG), which layout
 must buffer.
 
 Place and route
@@ -410,9 +412,10 @@ Layouts that pass
 
 The table is the output of ``make pnr-report`` with the default ``PNR_UNITS``. Cells and area
 leave out the filler cells, and the run time is the sum of the flow's stages on a shared
-machine. The rows of ``cfr_generator``, ``dma``, ``out``, ``duc_nco``, ``dpd_hb``, ``obs`` and
-``top_logic`` come from runs on the RTL of release 1.0, whose modules have not changed since.
-The other rows ran on the current RTL.
+machine. The rows of ``cfr_generator``, ``out``, ``duc_nco`` and ``dpd_hb`` ran on the current
+RTL. The rows of ``dma``, ``obs`` and ``top_logic`` come from runs on the RTL of release 1.0 and
+the others from runs on the RTL of release 1.1, and none of the modules they hold has changed
+since.
 
 .. list-table::
    :header-rows: 1
@@ -430,16 +433,16 @@ The other rows ran on the current RTL.
      - run time (min)
      - result
    * - cfr_generator
-     - 13,742
+     - 13,968
      - 0
-     - 1,683.2
-     - 13,796
+     - 1,736.3
+     - 14,016
      - 0
-     - 633.6
-     - 7.4
-     - 761.4
-     - 5.1
-     - 95
+     - 617.7
+     - 23.7
+     - 755.2
+     - 10.1
+     - 19
      - pass
    * - dma
      - 13,603
@@ -454,28 +457,28 @@ The other rows ran on the current RTL.
      - 98
      - pass
    * - out
-     - 24,579
+     - 25,250
      - 0
-     - 2,991.3
-     - 23,837
+     - 3,065.3
+     - 24,594
      - 0
-     - 811.2
-     - 4.6
-     - 1464.3
-     - 4.4
-     - 130
+     - 846.7
+     - 15.9
+     - 1489.0
+     - 7.2
+     - 24
      - pass
    * - duc_nco
-     - 4,867
+     - 4,863
      - 0
-     - 554.4
-     - 4,545
+     - 555.7
+     - 4,573
      - 0
-     - 925.5
-     - 11.6
-     - 1372.8
-     - 5.1
-     - 33
+     - 872.2
+     - 10.7
+     - 1347.1
+     - 7.2
+     - 8
      - pass
    * - dpd_hb
      - 10,655
@@ -588,11 +591,12 @@ The other rows ran on the current RTL.
 
 
 The ``cfr_generator`` layout holds one CFR pulse generator (``mtp_cfr_generator``), the module
-with the least setup slack before layout (``make timing``). The ``dma`` layout holds the AXI
-manager (``mtp_dma``) with the parameters of the four-chain build, ``out`` the output stage of
-one chain (``mtp_out`` with ``mtp_out_power``), ``duc_nco`` the carrier NCO (``mtp_duc_nco``),
-``dpd_hb`` the DPD half-band (``mtp_dpd_hb``) and ``duc_fir`` one rail of the DUC polyphase filter
-(``mtp_duc_fir``). The ``obs`` layout holds the observation path (``mtp_obs`` with its DC, screen,
+with the least setup slack before layout (``make timing``), in the partner's form, which is the
+larger of the two. The ``dma`` layout holds the AXI manager (``mtp_dma``) with the parameters of
+the four-chain build, ``out`` the output stage of one chain (``mtp_out`` with ``mtp_out_power``),
+``duc_nco`` the carrier NCO (``mtp_duc_nco``), ``dpd_hb`` the DPD half-band (``mtp_dpd_hb``) and
+``duc_fir`` one rail of the DUC polyphase filter (``mtp_duc_fir``). ``out`` and ``dpd_hb`` are
+laid out in the lead's form (``Partner`` = 0), and their partner's form has had no layout. The ``obs`` layout holds the observation path (``mtp_obs`` with its DC, screen,
 power and ratio modules) with the parameters of the four-chain build. The ``fp_i2f`` layout
 holds the integer to floating-point converter of the engine's normalizer and NMSE units
 (``mtp_fp_i2f`` with the shared rounding stage ``mtp_fp_round``). The ``cap`` layout holds the
@@ -626,7 +630,11 @@ Layouts that have not passed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These layouts had two rounds of work, some of them only up to synthesis, and are listed
-with their best figures. The cell counts and areas of ``cfr_parts``, ``coef`` and ``solve_parts`` are
+with their best figures. All of them ran on the RTL of release 1.1 or earlier. Since then the
+400 MHz mode has changed the peak engine and the pulse store of ``cfr_parts``, the
+coefficient store and chain control of ``coef`` and the register file of ``cfg``, so those
+three rows are of RTL that is no longer current. The modules of the other rows have not
+changed. The cell counts and areas of ``cfr_parts``, ``coef`` and ``solve_parts`` are
 those of their routed databases. The others come from the flow's own synthesis (stage 1), before
 placement and buffering, and ``make pnr-synth-report`` prints them.
 
@@ -644,13 +652,13 @@ placement and buffering, and ``make pnr-synth-report`` prints them.
      - 46,136
      - 2
      - 9,896.6
-     - routed, 0 DRC, setup WC 182.9 ps and BC 747.1 ps, hold WC 19.5 ps and BC -2.5 ps (miss)
+     - routed, 0 DRC, setup WC 182.9 ps and BC 747.1 ps, hold WC 19.5 ps and BC -2.5 ps (miss) on the RTL of release 1.1
    * - ``coef``
      - coefficient manager (``mtp_coef`` whole), four-chain parameters
      - 47,968
      - 4
      - 7,112.5
-     - routed, 0 DRC, setup WC 62.8 ps and BC 490.5 ps, hold WC 45.6 ps and BC -4.9 ps (miss); -2.1 ps on the RTL before the review fixes
+     - routed, 0 DRC, setup WC 62.8 ps and BC 490.5 ps, hold WC 45.6 ps and BC -4.9 ps (miss) on the RTL of release 1.1; -2.1 ps on the RTL before the review fixes
    * - ``solve_parts``
      - the solver's setup and one triangle store with its macro, beside the Gram normalizer (``mtp_adapt_solve_setup``, ``mtp_adapt_solve_mem``, ``mtp_adapt_norm``, with ``mtp_fp_add``, ``mtp_fp_mul`` and ``mtp_ram_1r1w``)
      - 18,639
@@ -700,7 +708,7 @@ input buffer, about 33 ps from the port to the pin against the 50 ps hold time a
 uncertainty. The repair after global routing brought them to a few picoseconds above zero, and
 the final extraction took the rest. The second attempt of each repaired hold to 20 ps
 (``HOLD_SLACK_MARGIN``, from clock tree synthesis on for ``cfr_parts`` and from synthesis on the
-current RTL for ``coef``), and ended at -2.9 ps and -4.9 ps, so the margin was not enough. The
+RTL of release 1.1 for ``coef``), and ended at -2.9 ps and -4.9 ps, so the margin was not enough. The
 repair found these pins above its margin in the global routing estimate and left
 ``store_wr[99]`` with no hold buffer. A larger margin, a clock tree that balances the macros
 against the registers, or a register in front of each macro pin that a port drives would be
@@ -759,11 +767,11 @@ corner, so it has not been used.
    * - module
      - reason
    * - ``mtp_cfr_peak``, ``mtp_cfr_clip``, ``mtp_cfr_marker``, ``mtp_cfr_pulse_store``, ``mtp_mag``, ``mtp_recip``
-     - ``cfr_parts`` misses hold at BC by 2.5 ps after two attempts (above)
+     - ``cfr_parts`` missed hold at BC by 2.5 ps on the RTL of release 1.1 after two attempts, and has had no layout on the current RTL (above)
    * - ``mtp_coef`` with ``mtp_coef_chains``, ``_ctrl``, ``_damp``, ``_judge``, ``_lut`` and ``_store``, ``mtp_fp_f2i16``
-     - ``coef`` misses hold at BC by 4.9 ps on the current RTL after two attempts (above)
+     - ``coef`` missed hold at BC by 4.9 ps on the RTL of release 1.1 after two attempts, and has had no layout on the current RTL (above)
    * - ``mtp_cfg`` with ``mtp_cfg_adapt``, ``_banks``, ``_commit``, ``_events`` and ``_sched``
-     - ``cfg`` was stopped in clock tree synthesis and not run on the current RTL (above)
+     - ``cfg`` was stopped in clock tree synthesis and has had no layout on the current RTL (above)
    * - ``mtp_align_lane``, ``mtp_align_farrow``
      - ``align_parts`` did not get a run
    * - ``mtp_adapt_solve_mac``, ``mtp_fp_rsqrt``, ``mtp_fp_rsqrt_table``

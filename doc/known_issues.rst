@@ -19,16 +19,20 @@ whole netlist.
      - state
    * - Unit layouts (``make pnr``)
      - Thirteen layouts pass, the capture memory with its eight hand-placed macros among
-       them. After two attempts each, the CFR peak engine with clipper and pulse store
-       (``cfr_parts``) and the coefficient manager (``coef``) route with no DRC violation and
-       meet setup, but miss hold at BC on macro pins that an input port drives through
-       buffers alone: ``cfr_parts`` by 2.5 ps at best on pulse-store write data, and ``coef`` by
-       4.9 ps on the current RTL (2.1 ps before the review fixes) on a coefficient-store read
-       address. A 20 ps hold margin did not close either. The solver's setup, memory and
-       normalizer (``solve_parts``) miss the same way by 3.6 ps on a triangle-store macro. The
-       register file was stopped in clock tree synthesis and not run on the current RTL, and
-       an alignment lane with the Farrow filter and the solver's floating-point lane did not
-       get a run. One DPD branch, the whole solver, a CFR stage, a DUC carrier,
+       them. The layouts of the units that the 400 MHz mode changed (``cfr_generator``,
+       ``out``, ``duc_nco`` and ``dpd_hb``) ran on the current RTL, ``out`` and ``dpd_hb`` in the
+       lead's form only. The other passing layouts ran on the RTL of release 1.0 or 1.1, whose
+       modules have not changed since. On the RTL of release 1.1 and after two attempts each,
+       the CFR peak engine with clipper and pulse store (``cfr_parts``) and the coefficient
+       manager (``coef``) routed with no DRC violation and met setup, but missed hold at BC on
+       macro pins that an input port drives through buffers alone: ``cfr_parts`` by 2.5 ps at
+       best on pulse-store write data, and ``coef`` by 4.9 ps (2.1 ps before the review fixes)
+       on a coefficient-store read address. A 20 ps hold margin did not close either. The
+       mode has changed both units since, and neither has had a layout on the current RTL.
+       The solver's setup, memory and normalizer (``solve_parts``, unchanged since) miss the
+       same way by 3.6 ps on a triangle-store macro. The register file was stopped in clock
+       tree synthesis and has had no layout on the current RTL, and an alignment lane with
+       the Farrow filter and the solver's floating-point lane did not get a run. One DPD branch, the whole solver, a CFR stage, a DUC carrier,
        the correlator, the Gram and the engine's NMSE unit are too large for one layout here,
        and no reduced-size parameter was added for them. Implementation (section Place and
        route) lists every module that no passing layout contains, with the reason.
@@ -36,9 +40,10 @@ whole netlist.
      - The whole one-chain netlist (about two million cells) needs about 13 GB in Icarus and
        20 GB in Verilator, which the layout runs did not leave free. So the Verilator runs
        take one or two units at gate level each and the reset check holds the data-path parts
-       unknown. Every run and the top-level reset check, which now also watches each unit's
-       control outputs, ran on the netlist of this release, and the ``dma`` run took the
-       four-chain ``mtp_dma``, which the fixes did not change. See Implementation (section Gate-level checks).
+       unknown. Every run and the top-level reset check, which also watches each unit's
+       control outputs, ran on the netlist of release 1.1, and the ``dma`` run took the
+       four-chain ``mtp_dma``. None of them has run on the current RTL, whose netlist
+       ``make synth`` has written. See Implementation (section Gate-level checks).
 
 400 MHz mode
 ------------
@@ -59,17 +64,15 @@ builds. These parts of the mode are not built or not shown yet.
        adaptation on a wide lead is refused with REASON 5, and a wide chain runs with an
        imported LUT or in bypass. A software capture of a wide pair records the lead's own
        samples only.
-   * - synthesis and layout of the changed units
-     - ``make synth``, ``make pnr`` and the gate-level checks were not run on the RTL of the
-       mode. ``make timing`` meets 2.713 ns on every unit the mode changed, at the slow corner
-       before layout: the CFR with 813.0 ps (a generator's pulse-tap multiply), the DUC with
-       985.0 ps (a mixer product) and the register file with 1,591.8 ps (the strobe counter),
-       and in earlier runs the output stage with 1,265 ps (the block sum 1,283 ps), the
-       half-band filter with 1,714 ps and the predistorter with 1,025.9 ps. The CFR's queue,
-       allocation, window compares and sums, the DUC's wide coefficient select and the
-       commit check are outside the 20 worst endpoints of their units (Implementation,
-       section Synthesis). The links between the halves of a wide pair, the partner's forms of
-       the CFR and DUC and the paths from ``cfg`` into the units are still untimed.
+   * - synthesis, layout and gate-level checks of the mode
+     - ``make synth`` ran on the RTL of the mode, and both builds meet 2.713 ns at the slow
+       corner before layout, paths between units and between the halves of a wide pair
+       included (811.5 ps one chain, 677.0 ps four chains, Implementation, section
+       Synthesis). ``make pnr`` passes on the current RTL for ``cfr_generator`` (the partner's
+       form), ``out``, ``duc_nco`` and ``dpd_hb`` (the lead's form). The partner's forms of
+       ``out`` and ``dpd_hb``, the units of ``cfr_parts``, ``coef`` and ``cfg`` and any path
+       between units have had no layout on the current RTL, and the gate-level checks did not
+       run on it.
    * - ``pulse_pair_banks`` is bounded
      - The proof of the pulse banks of a wide pair holds to depth 56, and no wide pulse is
        played within that depth, because the induction invariants of the pair (the lane bits
@@ -145,7 +148,9 @@ Setup timing before layout has been run per unit (``make timing``), where every 
 meets 2.713 ns. The figures have no wire load and an ideal clock, and neither hold timing nor
 the fast corner was checked. ``make synth`` times the linked netlists of the one-chain and the four-chain
 builds whole, paths between units included, and every data path meets 2.713 ns. The worst
-paths run from time alignment into the adaptation engine's basis generator (680.3 ps). Hold
+paths of the four-chain build run from the committed configuration into the CFR peak engines
+of the partner chains (677.0 ps), and those of the one-chain build lie inside the adaptation
+engine (811.5 ps). Hold
 and the fast corner are not checked before layout. The layout flow (``make pnr``) times both corners
 after routing, but only of the units it holds (Implementation, section Place and route).
 

@@ -41,14 +41,16 @@ Unit tests
    * - ``dv/units/cfr``, ``dv/units/out``
      - exact depth of data and marker, slice loads, saturation, disabled chain, reset in
        traffic; for the output stage also the ramp, the peak and average detectors, a pin
-       fault at a random phase and random protection settings against the model;
+       fault at a random phase, random protection settings against the model and the
+       saturation event as the number of saturated samples of each pair (sample 0 alone,
+       sample 1 alone, both and none);
        ``test_cfr_reset``: a pulse row offered from the first cycle out of reset is refused
        there and taken in the second, after power-on and after a one-clock reset with a pulse
        playing, and the rows then play through all three stages equal to the CFR model;
        ``tb_out_pair``: a linked lead and partner bit-exact against the reference, a pin fault
        on the lead, peak and average over-power on each half within 16 clocks, the partner's
        pin ignored, mode changes, full-scale blocks of 2^15 clocks with a 2^48 wide block sum
-       (W-9)
+       (W-9), and each half's saturation count of its own DAC port
    * - ``dv/units/cfr_stage``
      - one stage against an independent reference: isolated and dense peaks, windows and
        ties, threshold and enable changes, a bank switch while pulses play, an import into
@@ -135,8 +137,10 @@ Top-level tests
    * - ``dv/tests/test_top_transmit.py``
      - one NR carrier in bypass and through an identity LUT, four chains with random
        configurations, underflow, latency in every mode (CFR stages included), layout
-       change, DR-3, image rejection and NCO spurs, register reset values and access
-       types, PSLVERR, reset in traffic, APB in the first cycle after reset
+       change, DR-3, image rejection and NCO spurs, EVT_OUT_SAT with sample 1 alone and both
+       samples saturating and with the chain disabled behind saturating samples, register
+       reset values and access types, PSLVERR, reset in traffic, APB in the first cycle after
+       reset
    * - ``dv/tests/test_top_capture.py``
      - capture export bit-exact with the loopback, full load at windows of 256 and 4,096
        with the export share, AXI backpressure and errors, LUT import through the DPD,
@@ -162,7 +166,8 @@ Top-level tests
        refusals with a trial, job, capture and import in flight and old banks refused after a
        change (W-3); LUT and coefficient imports to the partner refused (W-4); REASON 5 (W-6);
        a window of 0 (W-8); a 2^48 block sum (W-9); a pulse bank whose halves come from two
-       pulses (W-10); a spectral smoke case
+       pulses (W-10); the lead's EVT_OUT_SAT with sample 0, sample 1 and both saturating on
+       each port; a spectral smoke case
    * - ``dv/tests/test_top_wide_model.py``
      - both DAC ports of a wide pair against the transmit model of the mode in bypass, and
        with two CFR stages of pulse length 40 and a random LUT with cross terms
@@ -176,7 +181,8 @@ Top-level tests
        model and rejecting a shift or one wrong sample, the commit timing example, the
        register header and the pair packing
    * - ``dv/tests/test_top_one_chain.py``
-     - the reduced build: registers, absent chains, one carrier, reset, capture and export
+     - the reduced build: registers, absent chains, one carrier, the EVT_OUT_SAT cases, reset,
+       capture and export
    * - ``dv/tests/test_top_reset.py``
      - the reduced build with two carriers playing, an export running and APB reads back to
        back: a reset pulse of one clock, and resets reasserted between E1 and E2 and between

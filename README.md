@@ -180,9 +180,9 @@ specification's limit or says that none is set.
 | CI time, 8 cores | half an hour (the requirements' aim) | 2,020 s, 516 passed and 0 failed, on the code before the judge's new standard error, the narrowed mutant runs and the top-level pair assertions; not measured again on the current code | `bash .ci/run` | a clean clone with an empty HOME, nothing else running |
 | CI time, 2 cores | none set; CI stops a run at two hours | 7,169 s, 521 passed and 0 failed, on the current code (31 s under the limit) | `taskset -c 0,1 bash .ci/run` | a clean clone with an empty HOME, nothing else running |
 | setup slack before layout at 2.713 ns, worst unit | not negative | 813.0 ps (CFR) | `make timing` | `doc/implementation.rst`, Synthesis |
-| synthesis, one chain and four chains | none set | 2,013,560 and 4,998,776 cells, 27 and 54 macros | `make synth` | `doc/implementation.rst`, Synthesis |
-| setup slack of the linked one-chain and four-chain builds at 2.713 ns, paths between units included | not negative | 680.3 ps in both (alignment into the engine) | `make synth` | `doc/implementation.rst`, Synthesis |
-| unit layouts: routed, no DRC, no negative slack at either corner | every unit | 13 layouts pass, `cap` with its eight macros among them; `cfr_parts`, `coef` and `solve_parts` miss hold at BC by 2.5, 4.9 and 3.6 ps on macro pins driven from input ports, `cfg` stopped before the end, and the modules in no passing layout are listed | `make pnr`, `make pnr-report` | `doc/implementation.rst`, Place and route |
+| synthesis, one chain and four chains | none set | 2,059,230 and 5,182,272 cells, 27 and 54 macros | `make synth` | `doc/implementation.rst`, Synthesis |
+| setup slack of the linked one-chain and four-chain builds at 2.713 ns, paths between units included | not negative | 811.5 ps (inside the engine) and 677.0 ps (configuration into a partner's CFR) | `make synth` | `doc/implementation.rst`, Synthesis |
+| unit layouts: routed, no DRC, no negative slack at either corner | every unit | 13 layouts pass, `cap` with its eight macros among them, those of `cfr_generator`, `out`, `duc_nco` and `dpd_hb` on the current RTL; on the RTL of release 1.1 `cfr_parts`, `coef` and `solve_parts` missed hold at BC by 2.5, 4.9 and 3.6 ps on macro pins driven from input ports and `cfg` stopped before the end, and the modules in no passing layout are listed | `make pnr`, `make pnr-report` | `doc/implementation.rst`, Place and route |
 
 The step counts below were measured in the unit tests, in the configuration named. The
 estimates are those of the specification where it gives one.
@@ -269,13 +269,18 @@ workers from the cores and the free memory.
 `doc/implementation.rst` describes synthesis, the unit layouts and the gate-level checks with
 their full tables. `make synth` synthesizes both builds module by module, with the large
 repeated submodules as shared parts, and times the linked netlist. The one-chain build has
-2,013,560 cells and 27 macros, the four-chain build 4,998,776 cells and 54 macros, and both
-meet 2.713 ns with 680.3 ps of slack. `make pnr` lays the design out unit by unit with the
-stock OpenROAD flow. Thirteen layouts pass, among them the capture memory with its eight
-macros. `cfr_parts`, `coef` and `solve_parts` route with no DRC violation but miss hold at BC
-by 2.5, 4.9 and 3.6 ps on macro pins that an input port drives, `cfg` was stopped before the end, and the modules that no
-passing layout holds are listed in that document with their reasons. The gate-level checks ran
-the synthesized logic in Verilator against the model, every module of the one-chain build at
-gate level once, and started the whole netlist of this release from unknown values in Icarus
-with the data-path parts held unknown, watching the control outputs of the top level and of
-each unit.
+2,059,230 cells and 27 macros, the four-chain build 5,182,272 cells and 54 macros, and they
+meet 2.713 ns with 811.5 ps and 677.0 ps of slack. `make pnr` lays the design out unit by unit
+with the stock OpenROAD flow. Thirteen layouts pass, among them the capture memory with its
+eight macros. Those of the units that the 400 MHz mode changed (`cfr_generator`, `out`,
+`duc_nco` and `dpd_hb`) ran on the current RTL, and the others on the RTL of release 1.0 or
+1.1, whose modules have not changed since. On the RTL of release 1.1, `cfr_parts`, `coef` and
+`solve_parts` routed with no DRC violation but missed hold at BC by 2.5, 4.9 and 3.6 ps on
+macro pins that an input port drives, and `cfg` was stopped before the end. The mode has
+changed the modules of `cfr_parts`, `coef` and `cfg` since, and they have had no layout on the
+current RTL. The modules that no passing layout holds are listed in that document with their
+reasons. The gate-level checks ran the synthesized logic of release 1.1 in Verilator against
+the model, every module of the one-chain build at gate level once, and started the whole
+netlist of release 1.1 from unknown values in Icarus with the data-path parts held unknown,
+watching the control outputs of the top level and of each unit. They have not run on the
+current RTL.
