@@ -166,9 +166,14 @@ def draw(unit, share, test, replace=False, since=None, file_tests=()):
     write_table(rows)
 
 
+def folded(text):
+    """Text with each run of white space made one space, so a line that the formatter realigned still matches."""
+    return " ".join(text.split())
+
+
 def locate(lines, index, old, reach=200):
     """The drawn line, or the nearest line with the same text if edits above it moved it."""
-    matches = [number for number, text in enumerate(lines) if text.strip() == old]
+    matches = [number for number, text in enumerate(lines) if folded(text) == folded(old)]
     near = [number for number in matches if abs(number - index) <= reach]
     return min(near, key=lambda number: abs(number - index)) if near else None
 
@@ -198,7 +203,12 @@ def prepare(row):
     index = locate(lines, int(row["line"]) - 1, row["old"])
     if index is None:
         return None
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    line = lines[index]
+    if row["old"] in line:
+        lines[index] = line.replace(row["old"], row["new"], 1)
+    else:
+        indent = line[: len(line) - len(line.lstrip())]
+        lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     return work
 
