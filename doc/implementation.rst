@@ -481,16 +481,16 @@ since.
      - 8
      - pass
    * - dpd_hb
-     - 10,655
+     - 13,136
      - 0
-     - 1,537.1
-     - 9,942
+     - 1,863.0
+     - 12,370
      - 0
-     - 683.8
-     - 2.7
-     - 776.2
-     - 5.3
-     - 39
+     - 668.3
+     - 16.2
+     - 769.3
+     - 9.8
+     - 13
      - pass
    * - obs
      - 33,829
@@ -622,7 +622,9 @@ budget, so the wires from a leaf to the reset pins of its unit are still in no l
 The hold slack is small everywhere, because the flow repairs hold only up to zero and the
 10 ps of hold uncertainty are already counted in it. A first ``fp_i2f`` run missed by 0.47 ps
 at WC on an input port, because the final extraction came out slightly faster than the
-estimate that the repair had worked on. So ``fp_i2f`` repairs hold up to 10 ps
+estimate that the repair had worked on. The first ``dpd_hb`` run on the current RTL missed the
+same way by 1.8 ps at WC, from the ``composite`` input port through one input buffer into the
+first flops of the input delay (``u_pad``). So ``fp_i2f`` and ``dpd_hb`` repair hold up to 10 ps
 (``HOLD_SLACK_MARGIN``), and ``cap`` up to 20 ps, and the final extraction still took 13 ps of
 those 20 at the macro write pins of ``cap`` (6.9 ps left at BC).
 
