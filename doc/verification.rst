@@ -744,7 +744,8 @@ fault chosen from a fixed list of operators by ``scripts/mutants.py draw``. The 
 committed before any run. ``scripts/mutants.py run`` applies each row to a copy of ``rtl/``
 and runs the row's test against it, which must fail. A build failure or a wall-clock time-out
 does not count as caught, while a test's simulated-time watchdog does. A row whose line moved
-is applied to the nearest line with the same text.
+is applied to the nearest line with the same text, where runs of white space count as one
+space, so a line that the formatter realigned (M44) still matches.
 
 To save time, a mutant first runs only the test case that caught it before, listed in
 ``dv/mutants_nodes.tsv``, and where the table names a cocotb case, only that case (the
