@@ -173,9 +173,12 @@ Continuous integration time
 ---------------------------
 
 ``.ci/run`` holds coverage and the proofs and aims at half an hour. On a clean clone of the
-current code, an empty HOME and 2 cores (``taskset -c 0,1``) with nothing else running, it took
-7,169 seconds and ended with 521 passed and 0 failed, so it fits CI's two-hour limit by only
-31 seconds. The instrumented test run took 7,126 seconds of that, and the two hold cases of the
+current code, an empty HOME and 8 cores with nothing else running, it took 894 seconds and
+ended with 532 passed and 0 failed. On 2 cores (``taskset -c 0,1``) it was last measured on
+the code before the output saturation fix, which added eleven tests (seven top-level cases and
+four model tests) and two cocotb cases of the output stage's unit test. There it took 7,169
+seconds and ended with 521 passed and 0 failed, 31 seconds under CI's two-hour limit, so
+with the new tests it may no longer fit. The instrumented test run took 7,126 seconds of that, and the two hold cases of the
 judge took 1,833 and 2,081 seconds of it (the second after a 252-second build). Two rounds of cuts came before this run, and
 neither dropped or weakened a check: each mutant first runs only the cocotb case that caught it
 and then its whole test file if that case passes, the cfg unit model packs each snapshot once,
@@ -183,10 +186,8 @@ three Python paths of the top-level tests (the NMSE delay search, the LUT gain a
 block service) do less work with results checked bit for bit by model tests, and the slot probe
 looks up its signal handles once. The probe reads the same signals on the same edges as before,
 which no test checks directly.
-Any test added to CI will take it over the limit on 2 cores unless more is cut first. The
-largest remaining costs are Python in the top-level adaptation tests (the alignment model
-above all) and the two hold cases. The 8-core time was last measured before these changes, at
-2,020 seconds, which misses the half-hour aim by 220 seconds, and it was not measured again.
+Before CI runs on 2 cores, more must be cut. The largest remaining costs are Python in the
+top-level adaptation tests (the alignment model above all) and the two hold cases.
 
 In an earlier run on a machine shared with two layout runs and the four-chain timing, mutant
 M02 ran into the mutant runner's 20-minute wall-clock limit, and the model's speed test failed

@@ -177,8 +177,8 @@ specification's limit or says that none is set.
 | cover points of the test plan | every point hit | 73 of 73 | `make coverage` | `.ci/run` on a clean clone |
 | proofs and their deliberate test bugs | every proof holds, every test bug fails | 9 proofs hold, 12 test bugs caught | `make formal` | `.ci/run` on a clean clone |
 | mutants | each killed, proved equivalent or waived (at most two) | 36 killed, 4 equivalent (M10, M17, M38, M39), 1 waived (M12) | `make mutants` | `.ci/run` on a clean clone |
-| CI time, 8 cores | half an hour (the requirements' aim) | 2,020 s, 516 passed and 0 failed, on the code before the judge's new standard error, the narrowed mutant runs and the top-level pair assertions; not measured again on the current code | `bash .ci/run` | a clean clone with an empty HOME, nothing else running |
-| CI time, 2 cores | none set; CI stops a run at two hours | 7,169 s, 521 passed and 0 failed, on the current code (31 s under the limit) | `taskset -c 0,1 bash .ci/run` | a clean clone with an empty HOME, nothing else running |
+| CI time, 8 cores | half an hour (the requirements' aim) | 894 s, 532 passed and 0 failed, on the current code | `bash .ci/run` | a clean clone with an empty HOME, nothing else running |
+| CI time, 2 cores | none set; CI stops a run at two hours | 7,169 s, 521 passed and 0 failed (31 s under the limit), on the code before the output saturation fix, which added eleven tests to the run; not measured again | `taskset -c 0,1 bash .ci/run` | a clean clone with an empty HOME, nothing else running |
 | setup slack before layout at 2.713 ns, worst unit | not negative | 813.0 ps (CFR) | `make timing` | `doc/implementation.rst`, Synthesis |
 | synthesis, one chain and four chains | none set | 2,059,230 and 5,182,272 cells, 27 and 54 macros | `make synth` | `doc/implementation.rst`, Synthesis |
 | setup slack of the linked one-chain and four-chain builds at 2.713 ns, paths between units included | not negative | 811.5 ps (inside the engine) and 677.0 ps (configuration into a partner's CFR) | `make synth` | `doc/implementation.rst`, Synthesis |
