@@ -860,7 +860,7 @@ AXI valid and ready, and each unit that can be checked alone has its own list in
 ``dv/gl/reset_check.py``. At the top level the check also watches those lists of the units
 below it by their hierarchical names, 71 outputs in all for ``mtp_dfe``. A unit output that only
 a part held unknown can drive may be left out only by an entry with its reason in that script,
-which the check prints, and the current netlist needs none. The check also fails if the enable
+which the check prints, and the netlist of release 1.1 needed none. The check also fails if the enable
 or write address of a macro is
 unknown at a clock edge where it could spoil a known word, because the macro models then skip
 the write. ``GL_CELLS=models`` runs the check on the ASAP7 cell models (the ``*RVT*.v`` and
@@ -880,8 +880,9 @@ the layout runs did not leave free. So the reset check holds the data-path parts
 the Verilator runs each take one or two units at gate level. Together the Verilator runs put
 every module of the one-chain build at gate level once.
 
-The runs took two netlists of the one-chain build. The final one is that of the RTL of this
-release. The other was written a few hours before from the same work, before the fixes of the
+The runs took two netlists of the one-chain build. The final one is that of the RTL of release
+1.1. None of the checks has run on the netlist of the current RTL, which the 400 MHz mode and
+the output stage's saturation count have changed. The other was written a few hours before from the same work, before the fixes of the
 review before release 1.1 (findings RV-4 to RV-7), and differs from the final one only in CFG,
 COEF and the top level. Every ``gl-sim`` case and the top-level reset check ran on the final
 netlist, and most of them also on the other one. The ``dma`` case took ``mtp_dma`` of the
